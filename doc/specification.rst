@@ -148,8 +148,11 @@ never changes a header field's width.
 Latency budgets
 ---------------
 
-Both latency targets are 12 cycles without contention. The budgets below add
-up to them.
+Both latency targets are 12 cycles without contention. Every stage holds at
+most one 32-bit add or compare plus muxing, which is what fits in 1.876 ns at
+the slow corner, so the longer steps are split into registered stages. The
+budgets below add up to the targets, and a stage added to a path is paid for
+inside the same path.
 
 .. list-table::
    :header-rows: 1
@@ -158,32 +161,43 @@ up to them.
      - Stage
      - Cycles
    * - AR accepted to first beat of its MRd on ``link_tx``
-     - ``lrc_axi_out``
-     - 3
+     - ``lrc_axi_out``: AR register and window match, two stages of read
+       piece generation, tag and TLP formation
+     - 4
    * -
-     - ``lrc_tx_tl``
+     - ``lrc_tx_tl``: queue write with the head qualified as it enters an
+       empty queue, issue among qualified heads
      - 2
    * -
      - ``lrc_dl_tx`` with LCRC
      - 6
    * -
      - spare
-     - 1
+     - 0
    * - Last beat of a one-beat completion on ``link_rx`` to first RVALID
      - ``lrc_dl_rx``
      - 4
    * -
-     - ``lrc_rx_tl``
-     - 2
+     - ``lrc_rx_tl``: header decode and checks, class and ring position,
+       ring line write and commit
+     - 3
    * -
      - ``lrc_order``
      - 1
    * -
-     - ``lrc_tag_tracker`` with ring read
-     - 4
+     - ``lrc_tag_tracker``: the completion that finishes its tag and may
+       leave at once is forwarded to the R stage from the ring's line
+       register, so no ring read follows the release
+     - 3
    * -
      - spare
      - 1
+
+The tag tracker starts its tag lookup from the header as soon as
+``lrc_rx_tl`` has decoded it, ahead of the LCRC verdict, so the registered
+reads of the tag storage fall inside the receive stages. A completion that
+cannot leave at once (its tag is not the oldest of its AXI ID, or R is busy)
+is read from the ring later and is outside the budget, as is any contention.
 
 Resets
 ------
