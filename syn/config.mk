@@ -1,6 +1,7 @@
 export PLATFORM          = asap7
 export LRC_MACROS        = fakeram7_64x256 fakeram7_64x25 fakeram7_128x64 \
-                           fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39
+                           fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
+                           fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 
 # Whole block or one of its units, with the default configuration
 LRC_UNIT                ?= lrc_top

@@ -71,3 +71,48 @@ module fakeram7_64x256 (
 );
 
 endmodule
+
+(* blackbox *)
+module fakeregfile_32x46 (
+    output logic [45:0] rdata_out,
+    input logic [4:0] raddr_in,
+    input logic ren_in,
+    input logic rclk,
+    input logic [4:0] waddr_in,
+    input logic wen_in,
+    input logic [45:0] wdata_in,
+    input logic [45:0] wmask_in,
+    input logic wclk
+);
+
+endmodule
+
+(* blackbox *)
+module fakeregfile_64x64 (
+    output logic [63:0] rdata_out,
+    input logic [5:0] raddr_in,
+    input logic ren_in,
+    input logic rclk,
+    input logic [5:0] waddr_in,
+    input logic wen_in,
+    input logic [63:0] wdata_in,
+    input logic [63:0] wmask_in,
+    input logic wclk
+);
+
+endmodule
+
+(* blackbox *)
+module fakeregfile_128x64 (
+    output logic [63:0] rdata_out,
+    input logic [6:0] raddr_in,
+    input logic ren_in,
+    input logic rclk,
+    input logic [6:0] waddr_in,
+    input logic wen_in,
+    input logic [63:0] wdata_in,
+    input logic [63:0] wmask_in,
+    input logic wclk
+);
+
+endmodule

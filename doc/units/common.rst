@@ -115,6 +115,35 @@ of word 0, and wins when both are pulsed. A pulse in the cycle of a write
 corrupts that write. The corruption is in the stored codeword, so it shows on
 every read of the line until the line is written again.
 
+Register file wrapper
+---------------------
+
+``lrc_regfile`` holds tables that are written and read by index in the same
+cycle, such as header queues and per-tag fields. It has one write port and one
+read port. Read data appears the cycle after ``read`` and holds until the next
+read. A read of the row written in the same cycle returns the old contents, so
+a caller that needs the new value bypasses it. There is no ECC, as for the
+flop tables it replaces.
+
+Arrays of at most 4,096 bits are flops. Larger ones are tiled from the
+platform's 1R1W register file macros, chosen by depth:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depth
+     - Macro
+   * - up to 32
+     - ``fakeregfile_32x46``
+   * - up to 64
+     - ``fakeregfile_64x64``
+   * - more than 64
+     - ``fakeregfile_128x64``, in rows of 128
+
+The write mask of every macro is tied high. The simulation models in
+``rtl/sim`` follow the pins of the platform's Liberty files (separate read and
+write clocks, enables and addresses), both clocks on ``clk``.
+
 FIFO
 ----
 

@@ -4,6 +4,7 @@ lrc_secded_pkg.sv
 lrc_secded_enc.sv
 lrc_secded_dec.sv
 lrc_ram.sv
+lrc_regfile.sv
 lrc_crc32_lane.sv
 lrc_dllp_crc.sv
 lrc_ring.sv
