@@ -11,7 +11,29 @@ limit=${LRC_SYNTH_TIMEOUT:-7200}
 root=$(pwd)
 work="$root/build/syn"
 mkdir -p "$work"
-sources=$(python3 scripts/filelist.py rtl/lrc.f | tr '\n' ' ')
+
+# A unit reads the package, the common wrappers and its own folder, so that
+# its netlist is reused until one of those changes. The glue reads everything.
+sources_of() {
+  local folder
+  case $1 in
+    lrc_axi_in | lrc_tx_tl) folder=transmit ;;
+    lrc_axi_out | lrc_tag_tracker) folder=outbound ;;
+    lrc_rx_tl | lrc_order) folder=receive ;;
+    lrc_dl_tx) folder=dl_tx ;;
+    lrc_dl_rx) folder=dl_rx ;;
+    lrc_err | lrc_regs | lrc_cfg) folder=ctrl ;;
+    *)
+      python3 scripts/filelist.py rtl/lrc.f | tr '\n' ' '
+      return
+      ;;
+  esac
+  {
+    echo "$root/rtl/lrc_pkg.sv"
+    python3 scripts/filelist.py rtl/common/common.f
+    python3 scripts/filelist.py "rtl/$folder/$folder.f"
+  } | tr '\n' ' '
+}
 
 # Yosys abc hangs where TERM is unset and TMPDIR is long
 export TMPDIR=/tmp
@@ -24,7 +46,7 @@ orfs() {
     DESIGN_CONFIG="$root/syn/config.mk" \
     WORK_HOME="$work/$design" \
     LRC_ROOT="$root" \
-    LRC_SOURCES="$sources" \
+    LRC_SOURCES="$(sources_of "$design")" \
     LRC_UNIT="$design" \
     NUM_CORES=1 \
     "$@"
@@ -88,7 +110,8 @@ field() {
 
 # UNITS AND GLUE
 export -f orfs netlist timing synthesize
-export root work sources limit
+export root work limit
+export -f sources_of
 export LRC_UNITS="${units[*]}"
 printf '%s\n' "${units[@]}" lrc_top |
   xargs -P "$jobs" -I{} bash -c 'units=($LRC_UNITS); synthesize {}'
