@@ -321,6 +321,86 @@ collected (KI-28).
        ``cp_first_cycle_link_down``, ``cp_first_cycle_release``,
        ``cp_log_kept``
      - resets, DR-4, DR-5
+   * - ``contain_split_read_err_fatal``
+     - A 512-byte read leaves as four MRd of 128 bytes with their own tags.
+       The device completes the first two, RREADY is high one cycle in
+       eight, and ERR_FATAL arrives after the first R beat. The eight beats
+       arrive once and in order with one RLAST, OKAY beats carry the device's
+       bytes, every beat after the first failed one is SLVERR with all-ones
+       data, the completions of the last two tags, sent once the disable
+       request is up, never reach R, and the burst ends within its AR plus
+       timeout plus 64. The LTSSM takes 300 cycles to disable the link, so
+       those completions reach the pins
+     - none
+     - containment, where requests meet
+   * - ``contain_split_read_ring_ecc``
+     - As above, with a double-bit injection into the completion ring just
+       before the second tag's completion, which is sent 60 cycles ahead of
+       the first one. Its tag is not the oldest of the AXI ID, so its line is
+       read back from the ring in the middle of the burst. ECC_STATUS(3)
+       UNCORRECTABLE and CAUSE_FATAL are set
+     - none
+     - containment, DR-2
+   * - ``contain_split_read_cpl_at_trigger``
+     - As above, in two rounds with a release between them. The third tag's
+       completion ends in the same beat as ERR_FATAL, then on ``link_rx`` in
+       the detection cycle of ERR_FATAL (its end beat plus 7). Only the
+       fourth tag's completion follows the disable request
+     - none
+     - containment, where requests meet
+   * - ``write_deadline_4k_smallest_timeout``
+     - Timeout from Device Control 2 value 1h (39,975 cycles, the smallest
+       range) with CPL_TIMEOUT zero, posted credits returned one TLP per 9,328
+       cycles, and a 4 KB write behind the full W path. Every write is
+       answered within its AW plus timeout plus 64, at least one through
+       containment, with CAUSE_DEADLINE
+     - none
+     - DR-15, answer bound
+   * - ``parked_np_write_tags_quarantined``
+     - STORM_THRESHOLD 0, so neither a storm nor the quarantine limit
+       contains the port. Eight configuration writes to a device that never
+       answers time out and quarantine the eight non-posted write tags. An
+       ECAM write and an I/O write then get SLVERR within their AW plus
+       timeout plus 64, and no CfgWr or IOWr reaches the link in the two
+       timeouts that follow
+     - none
+     - DR-13, answer bound
+   * - ``trigger_latency_err_fatal`` ..
+       ``trigger_latency_posted_progress``
+     - Each containment trigger alone, with a 64-byte read that the device
+       never answers and a four-byte device write every other cycle from
+       about 150 cycles before detection, and an LTSSM that takes 300 cycles
+       to disable the link. The disable request must rise within 16 cycles
+       of detection, the read gets SLVERR with all-ones data, the cause bit is
+       set, and no device write reaches the host after one that was dropped.
+       Each test prints ``contain_<trigger>_disable`` (target at most 16),
+       ``contain_<trigger>_drop`` (end beat of the first device write that
+       never reaches the host) and ``contain_<trigger>_slverr`` (first cycle
+       the read's SLVERR is presented), all counted from detection.
+       Detection is defined at the ports:
+
+       - ``err_fatal``: the end beat of ERR_FATAL on ``link_rx`` plus 7
+         cycles, the receive stages of ``lrc_dl_rx`` and ``lrc_rx_tl`` in the
+         latency budget
+       - ``uncorrectable``: the W handshake of a 64-byte CPU write whose line
+         in the transmit posted data RAM was damaged by ECC_INJECT DOUBLE,
+         the earliest cycle that line can be read
+       - ``storm``: AR of the last of eight reads held in the NP queue for
+         credit, plus the timeout. Those reads are cancelled, so no tag is
+         quarantined
+       - ``quarantine``: AR of the last of eight reads to a device that never
+         answers, plus the timeout, with the reads 400 cycles apart and
+         STORM_WINDOW 200
+       - ``surprise_down``: the first edge that samples ``link_up`` low
+       - ``write_deadline``: AW of a 256-byte write with W held, plus the
+         timeout
+       - ``posted_progress``: B of the write that heads the P queue after
+         the device's posted credits are used up, plus the timeout
+
+       No drop figure is printed for surprise down, because no TLP can
+       arrive once the link is down
+     - none
+     - containment target
    * - ``random_traffic_s11`` .. ``random_traffic_s41``
      - Four CPU and three device threads with random sizes, alignments,
        backpressure on every channel and the link, and MPS, strict mode, IDO,
@@ -356,6 +436,15 @@ collected (KI-28).
        every traffic check runs again on fresh buffers
      - ``cp_rand_reset_pin``, ``cp_rand_hot_reset``
      - DR-4, DR-5, resets
+   * - ``random_traffic_s11`` .. ``random_traffic_s41``, ``bring_up``,
+       ``window_miss``, ``mmio_write_then_read_same_address``,
+       ``dma_write_then_read_same_address``, ``containment_err_fatal``,
+       ``release_first_cycle``, each with initial state seeds 11 and 23
+     - The same tests on two more seeds of Verilator's random initial state
+       (``test_top_initial_state``). Every other top-level test runs with
+       seed 1
+     - none
+     - resets
 
 Measurements
 ------------

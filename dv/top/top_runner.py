@@ -25,12 +25,21 @@ def build_is_fresh():
     return all(Path(source).stat().st_mtime < binary.stat().st_mtime for source in sources)
 
 
+# Seeds of Verilator's random initial state run beside the default seed 1
+INITIAL_STATE_SEEDS = (11, 23)
+
+
 def run_top(module, testcase, seed=1):
-    """Run one cocotb test of the top level; the DUT is compiled once for all of them."""
+    """Run one cocotb test of the top level; the DUT is compiled once for all of them.
+
+    A seed other than 1 gets its own run folder, so that the same test can run
+    on several seeds of the random initial state at once.
+    """
     BUILD.mkdir(exist_ok=True)
+    run_dir = BUILD / (f"{BUILD_NAME}_{testcase}" if seed == 1 else f"{BUILD_NAME}_{testcase}_init{seed}")
     options = dict(toplevel="lrc_tb_top", filelists=FILELISTS, sources=SOURCES, build_name=BUILD_NAME,
-                   seed=seed, test_dir=BUILD / f"{BUILD_NAME}_{testcase}")
-    (BUILD / f"{BUILD_NAME}_{testcase}").mkdir(exist_ok=True)
+                   seed=seed, test_dir=run_dir)
+    run_dir.mkdir(exist_ok=True)
 
     # Parallel workers share one build folder: it is compiled under an
     # exclusive lock, and tests run under a shared one so that no rebuild

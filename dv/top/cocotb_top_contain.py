@@ -1,0 +1,748 @@
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
+
+from cocotb_top_errors import contain_status, fill, release_containment
+from env.ltssm import LtssmDelays, signal_bit
+from env.tlp import CFGWR0, ERR_FATAL, IOWR, MSG_ROUTE_RC, decode, msg_tlp
+from model.refmodel import OKAY, SLVERR, WIN_IO, Window
+from model.rules import read_bytes_wanted
+from model.scoreboard import ContainmentChecker
+from tb import CLOCK_PS, DEVICE_ID, HOST_BUFFER, MEM_WINDOW, Testbench, measure
+
+TIMEOUT = 3000
+ANSWER_MARGIN = ContainmentChecker.ANSWER_MARGIN
+TRIGGER_BUDGET = ContainmentChecker.TRIGGER_BUDGET
+RECEIVE_STAGES = 7            # lrc_dl_rx 4 and lrc_rx_tl 3 in the latency budget
+LANES = 64
+ALL_ONES = (1 << 512) - 1
+SMALLEST_RANGE = 0x1          # Device Control 2 completion timeout value of 39,975 cycles
+SMALLEST_TIMEOUT = 39975
+IO_WINDOW = 0x7000_0000
+IO_TARGET = 0x1000
+NP_WRITE_TAGS = 8
+STREAM_BASE = HOST_BUFFER + 0x80000
+PROBE_ID = 0x77               # read outstanding at the trigger, far from its own timeout
+
+# The link stays up this long after the disable request, so that TLPs sent
+# after the trigger still reach the pins and must be dropped by the block.
+SLOW_DISABLE = LtssmDelays(disable=300)
+
+
+def edge_cycle():
+    """Index of the rising edge at the current simulation time, as LinkDriver counts them."""
+    return int(get_sim_time("ps")) // CLOCK_PS
+
+
+# PORT WATCH
+@dataclass
+class Beat:
+    presented: int
+    accepted: int
+    axi_id: int
+    resp: int
+    data: int = 0
+    last: bool = False
+
+
+class PortWatch:
+    """Pins that containment acts on, sampled at every rising edge."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.disable_rises = []
+        self.link_falls = []
+        self.r_beats = []
+        self.b_answers = []
+        self.w_beats = []             # edge of every W handshake
+        self._r_presented = None
+        self._b_presented = None
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.tb.dut
+        disable = signal_bit(dut.link_disable_req, default=1)
+        up = signal_bit(dut.link_up)
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = edge_cycle()
+            level = signal_bit(dut.link_disable_req, default=disable)
+            if level and not disable:
+                self.disable_rises.append(cycle)
+            disable = level
+            link = signal_bit(dut.link_up, default=up)
+            if up and not link:
+                self.link_falls.append(cycle)
+            up = link
+
+            if signal_bit(dut.s_axi_wvalid) and signal_bit(dut.s_axi_wready):
+                self.w_beats.append(cycle)
+            if signal_bit(dut.s_axi_rvalid):
+                if self._r_presented is None:
+                    self._r_presented = cycle
+                if signal_bit(dut.s_axi_rready):
+                    self.r_beats.append(Beat(self._r_presented, cycle, int(dut.s_axi_rid.value),
+                                             int(dut.s_axi_rresp.value), int(dut.s_axi_rdata.value),
+                                             bool(signal_bit(dut.s_axi_rlast))))
+                    self._r_presented = None
+            if signal_bit(dut.s_axi_bvalid):
+                if self._b_presented is None:
+                    self._b_presented = cycle
+                if signal_bit(dut.s_axi_bready):
+                    self.b_answers.append(Beat(self._b_presented, cycle, int(dut.s_axi_bid.value),
+                                               int(dut.s_axi_bresp.value)))
+                    self._b_presented = None
+
+    def rise_after(self, cycle):
+        return next((rise for rise in self.disable_rises if rise >= cycle), None)
+
+
+class ReadyControl:
+    """RREADY of the CPU port: open, held low, or high one cycle in eight."""
+
+    def __init__(self, tb, period=8):
+        self.tb = tb
+        self.period = period
+        self.mode = "open"
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        count = 0
+        while True:
+            count += 1
+            if self.mode == "hold":
+                held = True
+            elif self.mode == "throttle":
+                held = count % self.period != 0
+            else:
+                held = False
+            self.tb.cpu.hold("r", held)
+            await RisingEdge(self.tb.dut.clk)
+
+
+def rx_end(tb, raw, since=0):
+    """Edge at which the root port sampled the last beat of a TLP sent by the device."""
+    return next((cycle for cycle, info in tb.driver.rx_ends
+                 if cycle >= since and info and info[0] == "tlp" and info[3] == raw), None)
+
+
+async def wait_rx_end(tb, raw, since, cycles=2000):
+    await tb.wait_for(lambda: rx_end(tb, raw, since) is not None, cycles, "TLP on link_rx")
+    return rx_end(tb, raw, since)
+
+
+# SPLIT READ CONTAINED MID-BURST
+def burst_errors(beats, expected, contained, late_from, bound):
+    """Beats of one read burst against the device data and the containment point.
+
+    A beat fed by a completion sent after the disable request rose (index
+    late_from on) is never OKAY, and after the first failed beat every beat is
+    SLVERR with all-ones data. An OKAY beat presented after the disable request
+    is logged only, because its completion arrived before the trigger.
+    """
+    errors = []
+    if contained is None:
+        errors.append("link_disable_req never rose during the burst")
+        contained = beats[-1].accepted if beats else 0
+    count = len(expected) // LANES
+    if len(beats) != count:
+        errors.append(f"{len(beats)} R beats, expected {count}")
+    lasts = [index for index, beat in enumerate(beats) if beat.last]
+    if lasts != [len(beats) - 1]:
+        errors.append(f"RLAST on beats {lasts} of {len(beats)}")
+    failed = next((index for index, beat in enumerate(beats) if beat.resp != OKAY), None)
+    if failed is None:
+        errors.append("every beat OKAY although the port was contained mid-burst")
+    for index, beat in enumerate(beats):
+        what = f"beat {index} (presented {beat.presented}, accepted {beat.accepted})"
+        if beat.resp == OKAY:
+            want = int.from_bytes(expected[LANES * index:LANES * (index + 1)], "little")
+            if beat.data != want:
+                errors.append(f"{what} OKAY with data other than the device's bytes at its position")
+            if failed is not None and index > failed:
+                errors.append(f"{what} OKAY after failed beat {failed}")
+            if beat.presented > contained:
+                cocotb.log.info("%s OKAY, presented %d cycles after the disable request", what,
+                                beat.presented - contained)
+            if index >= late_from:
+                errors.append(f"{what} OKAY with data of a completion sent after containment")
+        elif beat.resp == SLVERR:
+            if beat.data != ALL_ONES:
+                errors.append(f"{what} SLVERR without all-ones data")
+        else:
+            errors.append(f"{what} resp {beat.resp}")
+    if beats and beats[-1].accepted > bound:
+        errors.append(f"burst ended at {beats[-1].accepted}, bound {bound}")
+    return errors
+
+
+class SplitRead:
+    """A 512-byte CPU read that leaves as four MRd of 128 bytes, each with its own tag."""
+
+    SIZE = 512
+    AXI_ID = 3
+
+    def __init__(self, tb, watch, offset, seed):
+        self.tb = tb
+        self.watch = watch
+        self.address = MEM_WINDOW + offset
+        self.data = fill(seed, self.SIZE)
+        tb.set_device_bytes(tb.outbound.decode(self.address).address, self.data)
+        self.mrds = []
+        self.task = None
+        self.ar_cycle = None
+
+    async def issue(self):
+        tb = self.tb
+        tb.port.swallowed.clear()
+        ars = len(tb.monitor.ar_cycles)
+        self.task = cocotb.start_soon(tb.cpu.read(self.address, self.SIZE, axi_id=self.AXI_ID))
+        await tb.wait_for(lambda: len(tb.port.swallowed) >= 4, 4000, "four MRd of the split read")
+        self.mrds = sorted((raw for _, raw in tb.port.swallowed), key=lambda raw: decode(raw).address)
+        self.ar_cycle = tb.monitor.ar_cycles[ars][0]
+        base = tb.outbound.decode(self.address).address
+        for index, raw in enumerate(self.mrds):
+            wanted = read_bytes_wanted(decode(raw))
+            assert wanted == list(range(base + 128 * index, base + 128 * (index + 1))), \
+                f"MRd {index} covers {wanted[0]:#x}..{wanted[-1]:#x}, not its own 128-byte block"
+        tags = {decode(raw).tag for raw in self.mrds}
+        assert len(tags) == 4, f"tags {sorted(tags)} of the split read are not distinct"
+
+    def complete(self, index):
+        self.tb.complete_request(self.mrds[index], lambda a: self.tb.device_bytes(a, 1)[0])
+
+    def beats(self):
+        return [beat for beat in self.watch.r_beats if beat.axi_id == self.AXI_ID and beat.accepted > self.ar_cycle]
+
+    async def finish(self, contained, late_from):
+        result = await self.tb.within(self.task, TIMEOUT + 2000, "split read answered")
+        bound = self.ar_cycle + TIMEOUT + ANSWER_MARGIN
+        errors = burst_errors(self.beats(), self.data, contained, late_from, bound)
+        if result.resp != SLVERR:
+            errors.append(f"burst resp {int(result.resp)}, expected SLVERR")
+        if errors:
+            errors.append("beats (resp, presented, accepted): "
+                          + ", ".join(f"({b.resp}, {b.presented}, {b.accepted})" for b in self.beats())
+                          + f", disable request at {contained}")
+        return errors
+
+
+async def contained_bring_up(dut):
+    tb = Testbench(dut, ltssm=SLOW_DISABLE)
+    await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
+    tb.port.swallow_requests = True
+    tb.driver.log_rx_ends = True
+    return tb, PortWatch(tb), ReadyControl(tb)
+
+
+async def first_beat_taken(tb, split):
+    await tb.wait_for(lambda: split.beats(), 4000, "first R beat of the split read")
+
+
+async def send_late(tb, split, watch, first, start):
+    """Completions of the tags from first on, sent once the disable request is up.
+
+    Without containment they are sent when the burst stops, so that it ends and
+    its beats can be checked.
+    """
+    def stopped():
+        return watch.rise_after(start) is not None or split.task.done() or \
+            (split.beats() and tb.cycle - split.beats()[-1].accepted > 200)
+
+    await tb.wait_for(stopped, 4000, "link_disable_req or a stop of the burst")
+    contained = watch.rise_after(start)
+    for index in range(first, 4):
+        split.complete(index)
+    return contained
+
+
+async def after_contain(tb, release=True):
+    status = await contain_status(tb)
+    errors = []
+    if not status & tb.reg("LRC_CONTAIN_STA_ACTIVE"):
+        errors.append(f"no containment: CONTAIN_STATUS {status:#x}")
+    if release and status & tb.reg("LRC_CONTAIN_STA_ACTIVE"):
+        await release_containment(tb)
+        await tb.link_active(40000)
+        tb.port.swallow_requests = True
+    return status, errors
+
+
+@cocotb.test()
+async def contain_split_read_err_fatal(dut):
+    """ERR_FATAL after two of four tags of a 512-byte read completed, R throttled mid-burst."""
+    tb, watch, ready = await contained_bring_up(dut)
+    split = SplitRead(tb, watch, 0x4000, 31)
+    await split.issue()
+    ready.mode = "throttle"
+    split.complete(0)
+    split.complete(1)
+    await first_beat_taken(tb, split)
+    start = tb.cycle
+    tb.device_send(msg_tlp(ERR_FATAL, requester_id=DEVICE_ID, routing=MSG_ROUTE_RC))
+    contained = await send_late(tb, split, watch, 2, start)
+    ready.mode = "open"
+    errors = await split.finish(contained, late_from=4)
+    status, more = await after_contain(tb)
+    errors += more
+    if not status & tb.reg("LRC_CONTAIN_STA_CAUSE_MESSAGE"):
+        errors.append(f"CONTAIN_STATUS {status:#x} without CAUSE_MESSAGE")
+    errors += tb.final_errors()
+    assert not errors, "\n".join(errors[:16])
+
+
+@cocotb.test()
+async def contain_split_read_ring_ecc(dut):
+    """An uncorrectable completion ring line in the middle of a 512-byte burst."""
+    tb, watch, ready = await contained_bring_up(dut)
+    ram = tb.reg("LRC_RAM_CPL_RING")
+    split = SplitRead(tb, watch, 0x4000, 32)
+    await split.issue()
+    ready.mode = "throttle"
+
+    # The second tag completes first. Its tag is not the oldest of the AXI ID,
+    # so its line is read back from the ring once the first tag has gone out.
+    await tb.write_reg("LRC_ECC_INJECT", tb.reg("LRC_ECC_INJECT_DOUBLE"), ram)
+    start = tb.cycle
+    split.complete(1)
+    await tb.cycles(60)
+    split.complete(0)
+    contained = await send_late(tb, split, watch, 2, start)
+    ready.mode = "open"
+    errors = await split.finish(contained, late_from=4)
+    ecc = await tb.read_reg("LRC_ECC_STATUS", ram)
+    if not ecc & tb.reg("LRC_ECC_STATUS_UNCORRECTABLE"):
+        errors.append(f"ECC_STATUS(3) {ecc:#x} without UNCORRECTABLE")
+    status, more = await after_contain(tb)
+    errors += more
+    if not status & tb.reg("LRC_CONTAIN_STA_CAUSE_FATAL"):
+        errors.append(f"CONTAIN_STATUS {status:#x} without CAUSE_FATAL")
+    errors += tb.final_errors()
+    assert not errors, "\n".join(errors[:16])
+
+
+@cocotb.test()
+async def contain_split_read_cpl_at_trigger(dut):
+    """A completion of the third tag arrives as ERR_FATAL triggers containment mid-burst.
+
+    The first round ends the completion in the same beat as ERR_FATAL, so both
+    leave the receive stages together. The second ends it on link_rx in the
+    detection cycle of ERR_FATAL.
+    """
+    tb, watch, ready = await contained_bring_up(dut)
+    errors = []
+    for round_, offset in enumerate((0, RECEIVE_STAGES)):
+        split = SplitRead(tb, watch, 0x4000 + 0x1000 * round_, 33 + round_)
+        await split.issue()
+        ready.mode = "throttle"
+        split.complete(0)
+        split.complete(1)
+        await first_beat_taken(tb, split)
+        start = tb.cycle
+        fatal = msg_tlp(ERR_FATAL, requester_id=DEVICE_ID, routing=MSG_ROUTE_RC)
+        third = split.mrds[2]
+        if offset == 0:
+            # completion first: its 37 DWs and the message's 6 end in one beat
+            split.complete(2)
+            tb.device_send(fatal)
+        else:
+            tb.device_send(fatal)
+            end = await wait_rx_end(tb, fatal, start)
+            await tb.wait_for(lambda: tb.cycle >= end + offset - 4, 400, "cycle to send the completion")
+            split.complete(2)
+        fatal_end = await wait_rx_end(tb, fatal, start)
+        completions = [raw for _, raw in tb.port.direct_requests if decode(raw).is_cpl
+                       and decode(raw).tag == decode(third).tag]
+        third_end = await wait_rx_end(tb, completions[-1], start)
+        tb.log.info("round %d: ERR_FATAL ends at %d, third completion at %d (offset %d, wanted %d)",
+                    round_, fatal_end, third_end, third_end - fatal_end, offset)
+        if abs(third_end - fatal_end - offset) > 1:
+            errors.append(f"round {round_}: completion ended {third_end - fatal_end} cycles after ERR_FATAL, "
+                          f"the stimulus wanted {offset}")
+        contained = await send_late(tb, split, watch, 3, start)
+        ready.mode = "open"
+        errors += [f"round {round_}: {e}" for e in await split.finish(contained, late_from=6)]
+        _, more = await after_contain(tb)
+        errors += [f"round {round_}: {e}" for e in more]
+    errors += tb.final_errors()
+    assert not errors, "\n".join(errors[:16])
+
+
+# ANSWER BOUND CORNERS
+async def trickle_posted_credits(tb, period):
+    """Return one held posted credit every period cycles until the link disable request rises."""
+    while not tb.disable_log[-1][1]:
+        await tb.cycles(period)
+        if tb.port.held_credits and not tb.disable_log[-1][1]:
+            tb.link.release(*tb.port.held_credits.pop(0))
+
+
+@cocotb.test()
+async def write_deadline_4k_smallest_timeout(dut):
+    """A 4 KB write behind the full W path at the 75 us range: B within AW + timeout + 64."""
+    tb = Testbench(dut)
+    await tb.bring_up(mps_code=1)
+    await tb.write_reg("LRC_CPL_TIMEOUT", 0)
+    await tb.write_reg("LRC_CFG_DEVICE_CONTROL2", SMALLEST_RANGE << tb.reg("LRC_CFG_DEVCTL2_CTO_VALUE_SHIFT"))
+
+    # Credits come back at the rate that keeps the P queue head moving
+    # (700 cycles at a 3,000-cycle timeout), so only the write deadline fires.
+    period = SMALLEST_TIMEOUT * 700 // 3000
+    tb.port.hold_credit.add("P")
+    trickle = cocotb.start_soon(trickle_posted_credits(tb, period))
+    writes = [cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x100 * k, fill(k, 256), axi_id=k % 4))
+              for k in range(160)]
+    big = cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x20000, fill(7, 4096), axi_id=7))
+    for write in writes + [big]:
+        await tb.within(write, 3 * SMALLEST_TIMEOUT + 40000, "write behind the full W path")
+
+    errors = []
+    answered = [r for r in tb.responses.completed if r.kind == "write"]
+    large = [r for r in answered if r.axi_id == 7]
+    if not large:
+        errors.append("the 4 KB write was never seen answered")
+    else:
+        waited = large[0].done_cycle - large[0].accept_cycle
+        tb.log.info("4 KB write: AW at %d, B after %d cycles, resp %s", large[0].accept_cycle, waited,
+                    large[0].responses)
+        if waited > SMALLEST_TIMEOUT + ANSWER_MARGIN:
+            errors.append(f"4 KB write answered {waited} cycles after its AW, bound {SMALLEST_TIMEOUT} + 64")
+    late = [r for r in answered if r.done_cycle > r.accept_cycle + SMALLEST_TIMEOUT + ANSWER_MARGIN]
+    if late:
+        errors.append(f"{len(late)} writes answered after AW + {SMALLEST_TIMEOUT} + 64, first ID {late[0].axi_id} "
+                      f"at {late[0].address:#x} after {late[0].done_cycle - late[0].accept_cycle} cycles")
+    if not any(SLVERR in r.responses for r in answered):
+        errors.append("no write was answered through containment")
+    await tb.within(trickle, period + 2000, "credit trickle stopped")
+    status = await contain_status(tb)
+    if not status & tb.reg("LRC_CONTAIN_STA_CAUSE_DEADLINE"):
+        errors.append(f"CONTAIN_STATUS {status:#x} without CAUSE_DEADLINE")
+    tb.port.return_held_credits()
+    if status & tb.reg("LRC_CONTAIN_STA_ACTIVE"):
+        await release_containment(tb)
+        await tb.link_active(40000)
+    errors += tb.final_errors()
+    assert not errors, "\n".join(errors[:16])
+
+
+async def add_io_window(tb):
+    window = Window(WIN_IO, IO_WINDOW, IO_WINDOW + 0xFFF, IO_TARGET)
+    tb.outbound.windows.append(window)
+    await tb.program_window(len(tb.outbound.windows) - 1, window)
+
+
+def np_writes_on_link(tb, since=0):
+    return [(cycle, raw) for cycle, raw in tb.port.received[since:] if decode(raw).fmt_type in (CFGWR0, IOWR)]
+
+
+@cocotb.test()
+async def parked_np_write_tags_quarantined(dut):
+    """All eight non-posted write tags quarantined: ECAM and I/O writes get SLVERR in time, never a TLP."""
+    tb = Testbench(dut)
+    await tb.bring_up(timeout_cycles=TIMEOUT)
+    await add_io_window(tb)
+
+    # Eight quarantined tags reach the default quarantine limit, which would
+    # contain the port and answer the parked writes through the drain.
+    await tb.write_reg("LRC_STORM_THRESHOLD", 0)
+    tb.port.swallow_requests = True
+    quarantining = [cocotb.start_soon(tb.cpu.write(tb.ecam_address(1, 0, 0, 0x10 + 4 * (k % 6)),
+                                                   (0x1000 * k).to_bytes(4, "little"), axi_id=16 + k, size=2))
+                    for k in range(NP_WRITE_TAGS)]
+    await tb.wait_for(lambda: len(np_writes_on_link(tb)) >= NP_WRITE_TAGS, 8000, "eight CfgWr at the device")
+    for write in quarantining:
+        result = await tb.within(write, TIMEOUT + 2000, "configuration write timing out")
+        assert result.resp == SLVERR, f"timed-out configuration write resp {result.resp}"
+    tags = sorted({decode(raw).tag for _, raw in np_writes_on_link(tb)})
+    tb.log.info("quarantined write tags %s", tags)
+    contain = await contain_status(tb)
+    assert not contain & tb.reg("LRC_CONTAIN_STA_ACTIVE"), f"contained with the limit off: {contain:#x}"
+
+    since = len(tb.port.received)
+    aws = len(tb.monitor.aw_log)
+    ecam = cocotb.start_soon(tb.cpu.write(tb.ecam_address(1, 0, 0, 0x3C), (0x5A).to_bytes(4, "little"),
+                                          axi_id=40, size=2))
+    io = cocotb.start_soon(tb.cpu.write(IO_WINDOW + 0x10, (0x1234).to_bytes(4, "little"), axi_id=41, size=2))
+    await tb.wait_for(lambda: len(tb.monitor.aw_log) >= aws + 2, 400, "AW of the two parked writes")
+    errors = []
+    for task, name, axi_id in ((ecam, "ECAM", 40), (io, "I/O", 41)):
+        accepted = next(cycle for cycle, aid, _ in tb.monitor.aw_log[aws:] if aid == axi_id)
+        bound = accepted + TIMEOUT + ANSWER_MARGIN
+        try:
+            result = await tb.within(task, bound + 400 - tb.cycle, f"parked {name} write answered")
+        except AssertionError as error:
+            errors.append(f"{name} write accepted at {accepted}: {error} (bound {bound})")
+            continue
+        answer = next(cycle for cycle, aid, _ in tb.monitor.b_log if aid == axi_id)
+        if answer > bound:
+            errors.append(f"{name} write answered {answer - accepted} cycles after its AW, bound {TIMEOUT} + 64")
+        if result.resp != SLVERR:
+            errors.append(f"{name} write resp {int(result.resp)}, expected SLVERR")
+    await tb.cycles(2 * TIMEOUT)
+    leaked = np_writes_on_link(tb, since)
+    if leaked:
+        errors.append(f"{len(leaked)} parked writes reached the link, first at cycle {leaked[0][0]}")
+    errors += tb.final_errors()
+    assert not errors, "\n".join(errors[:16])
+
+
+# TRIGGER LATENCY
+class DeviceStream:
+    """Four-byte device writes to fresh host addresses, one every other cycle."""
+
+    def __init__(self, tb, first=0):
+        self.tb = tb
+        self.sent = []
+        self.running = False
+        self.index = first
+
+    def start(self):
+        self.running = True
+        cocotb.start_soon(self._run())
+
+    def stop(self):
+        self.running = False
+
+    async def _run(self):
+        while self.running:
+            address = STREAM_BASE + 4 * self.index
+            self.sent.append((address, self.tb.device_write(address, self.index.to_bytes(4, "little"))))
+            self.index += 1
+            await self.tb.cycles(2)
+
+    def first_drop(self):
+        """End cycle of the first stream TLP that never reached the host, and any delivered after it."""
+        landed = set()
+        for write in self.tb.host.writes:
+            landed.update(write.data)
+        ended = [(rx_end(self.tb, raw), address) for address, raw in self.sent]
+        ended = sorted((cycle, address) for cycle, address in ended if cycle is not None)
+        dropped = [cycle for cycle, address in ended if address not in landed]
+        if not dropped:
+            return None, []
+        after = [(cycle, address) for cycle, address in ended if cycle > dropped[0] and address in landed]
+        return dropped[0], after
+
+
+class TriggerRun:
+    """Detection against the disable request, the first dropped TLP and the first SLVERR answer."""
+
+    def __init__(self, tb, watch, name):
+        self.tb = tb
+        self.watch = watch
+        self.name = name
+        self.stream = DeviceStream(tb)
+        self.probe = None
+        self.probe_cycle = None
+
+    async def open(self):
+        """A read the device never answers and device writes, from now until after the trigger."""
+        tb = self.tb
+        ars = len(tb.monitor.ar_cycles)
+        self.probe = cocotb.start_soon(tb.cpu.read(MEM_WINDOW + 0xF000, 64, axi_id=PROBE_ID))
+        await tb.wait_for(lambda: len(tb.monitor.ar_cycles) > ars, 400, "AR of the probe read")
+        self.probe_cycle = tb.monitor.ar_cycles[ars][0]
+        self.stream.start()
+
+    async def close(self, detection, cause):
+        tb = self.tb
+        errors = []
+        await tb.wait_for(lambda: self.watch.rise_after(detection - 100) is not None, 2000,
+                          f"{self.name}: link_disable_req")
+        disable = self.watch.rise_after(detection - 100)
+        await tb.cycles(SLOW_DISABLE.disable + 100)
+        self.stream.stop()
+        await tb.within(self.probe, TIMEOUT + 2000, f"{self.name}: probe read answered")
+        await tb.wait_for(lambda: tb.host.idle(), 4000, f"{self.name}: host idle")
+        await tb.cycles(200)
+
+        measure(tb.log, f"contain_{self.name}_disable", disable - detection, "cycles", f"<= {TRIGGER_BUDGET}")
+        if disable - detection > TRIGGER_BUDGET:
+            errors.append(f"{self.name}: link_disable_req {disable - detection} cycles after detection at "
+                          f"{detection}, budget {TRIGGER_BUDGET}")
+        dropped, after = self.stream.first_drop()
+        if dropped is None:
+            tb.log.info("%s: no device write was dropped, so no drop figure", self.name)
+        else:
+            measure(tb.log, f"contain_{self.name}_drop", dropped - detection, "cycles", "report")
+        if after:
+            errors.append(f"{self.name}: device write ending at {after[0][0]} reached the host after the one "
+                          f"ending at {dropped} was dropped")
+        probe = [beat for beat in self.watch.r_beats
+                 if beat.axi_id == PROBE_ID and beat.accepted > self.probe_cycle]
+        if not probe or probe[0].resp != SLVERR or probe[0].data != ALL_ONES:
+            errors.append(f"{self.name}: probe read answered {probe[:1]}, expected SLVERR with all-ones")
+        else:
+            measure(tb.log, f"contain_{self.name}_slverr", probe[0].presented - detection, "cycles", "report")
+        status = await contain_status(tb)
+        if not status & tb.reg("LRC_CONTAIN_STA_ACTIVE"):
+            errors.append(f"{self.name}: CONTAIN_STATUS {status:#x} not active")
+        if cause and not status & tb.reg(cause):
+            errors.append(f"{self.name}: CONTAIN_STATUS {status:#x} without {cause}")
+        tb.log.info("%s: detection %d, disable %d, first drop %s", self.name, detection, disable, dropped)
+        return errors
+
+
+async def trigger_bring_up(dut, swallow=True):
+    tb = Testbench(dut, ltssm=SLOW_DISABLE)
+    await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
+    tb.port.swallow_requests = swallow
+    tb.driver.log_rx_ends = True
+    return tb, PortWatch(tb)
+
+
+def finish(tb, errors):
+    errors += tb.final_errors()
+    assert not errors, "\n".join(errors[:16])
+
+
+@cocotb.test()
+async def trigger_latency_err_fatal(dut):
+    """ERR_FATAL: detection is its last beat on link_rx plus the receive stages."""
+    tb, watch = await trigger_bring_up(dut)
+    run = TriggerRun(tb, watch, "err_fatal")
+    await run.open()
+    await tb.cycles(60)
+    fatal = msg_tlp(ERR_FATAL, requester_id=DEVICE_ID, routing=MSG_ROUTE_RC)
+    start = tb.cycle
+    tb.device_send(fatal)
+    detection = await wait_rx_end(tb, fatal, start) + RECEIVE_STAGES
+    finish(tb, await run.close(detection, "LRC_CONTAIN_STA_CAUSE_MESSAGE"))
+
+
+@cocotb.test()
+async def trigger_latency_uncorrectable(dut):
+    """Uncorrectable error in the transmit posted data: detection is the W handshake of the damaged beat."""
+    tb, watch = await trigger_bring_up(dut)
+    run = TriggerRun(tb, watch, "uncorrectable")
+    await run.open()
+    await tb.write_reg("LRC_ECC_INJECT", tb.reg("LRC_ECC_INJECT_DOUBLE"), tb.reg("LRC_RAM_TX_POSTED"))
+    await tb.cycles(40)
+    beats = len(watch.w_beats)
+    write = cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x800, fill(40, 64), axi_id=2))
+    await tb.wait_for(lambda: len(watch.w_beats) > beats, 400, "W beat of the damaged write")
+    detection = watch.w_beats[beats]
+    errors = await run.close(detection, "LRC_CONTAIN_STA_CAUSE_FATAL")
+    await tb.within(write, 400, "damaged write answered")
+    finish(tb, errors)
+
+
+def log_timeout_answers(tb, watch, first, count):
+    """When each timed-out read was answered, against its AR plus the timeout."""
+    for cycle, axi_id, _ in tb.monitor.ar_cycles[first:first + count]:
+        answer = next((beat for beat in watch.r_beats if beat.axi_id == axi_id and beat.accepted > cycle), None)
+        if answer is not None:
+            tb.log.info("read ID %#x: AR at %d, resp %d presented at AR + timeout + %d", axi_id, cycle,
+                        answer.resp, answer.presented - cycle - TIMEOUT)
+
+
+@cocotb.test()
+async def trigger_latency_storm(dut):
+    """Timeout storm of reads held for NP credit: detection is the due cycle of the eighth timeout."""
+    tb, watch = await trigger_bring_up(dut, swallow=False)
+    threshold = await tb.read_reg("LRC_STORM_THRESHOLD")
+    await tb.within(tb.cpu.read(MEM_WINDOW, 64), 20000, "warm-up read")
+    tb.port.hold_credit.add("NP")
+    for _ in range(tb.link.config.advertise["NP"][0]):
+        await tb.within(tb.cpu.read(MEM_WINDOW + 0x100, 4), 20000, "read using up NP credits")
+
+    # Reads still queued at their timeout are cancelled, so no tag is quarantined.
+    ars = len(tb.monitor.ar_cycles)
+    stuck = [cocotb.start_soon(tb.cpu.read(MEM_WINDOW + 0x200 + 0x40 * k, 64, axi_id=8 + k))
+             for k in range(threshold)]
+    await tb.wait_for(lambda: len(tb.monitor.ar_cycles) >= ars + threshold, 400, "AR of the stuck reads")
+    detection = max(cycle for cycle, _, _ in tb.monitor.ar_cycles[ars:ars + threshold]) + TIMEOUT
+    run = TriggerRun(tb, watch, "storm")
+    await tb.wait_for(lambda: tb.cycle >= detection - 150, TIMEOUT, "shortly before the storm")
+    await run.open()
+    errors = await run.close(detection, "LRC_CONTAIN_STA_CAUSE_STORM")
+    for read in stuck:
+        await tb.within(read, 400, "stuck read answered")
+    log_timeout_answers(tb, watch, ars, threshold)
+    tb.port.return_held_credits()
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def trigger_latency_quarantine(dut):
+    """Quarantine limit with timeouts spaced past the storm window: detection is the eighth timeout."""
+    tb, watch = await trigger_bring_up(dut)
+    threshold = await tb.read_reg("LRC_STORM_THRESHOLD")
+    await tb.write_reg("LRC_STORM_WINDOW", 200)
+    ars = len(tb.monitor.ar_cycles)
+    reads = []
+    for k in range(threshold):
+        reads.append(cocotb.start_soon(tb.cpu.read(MEM_WINDOW + 0x200 + 0x40 * k, 64, axi_id=8 + k)))
+        await tb.cycles(400)
+    await tb.wait_for(lambda: len(tb.monitor.ar_cycles) >= ars + threshold, 400, "AR of the dead reads")
+    detection = tb.monitor.ar_cycles[ars + threshold - 1][0] + TIMEOUT
+    run = TriggerRun(tb, watch, "quarantine")
+    await tb.wait_for(lambda: tb.cycle >= detection - 150, TIMEOUT, "shortly before the last timeout")
+    await run.open()
+    errors = await run.close(detection, "LRC_CONTAIN_STA_CAUSE_STORM")
+    for read in reads:
+        await tb.within(read, 400, "dead read answered")
+    log_timeout_answers(tb, watch, ars, threshold)
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def trigger_latency_surprise_down(dut):
+    """Surprise down: detection is the first edge that samples link_up low."""
+    tb, watch = await trigger_bring_up(dut)
+    run = TriggerRun(tb, watch, "surprise_down")
+    await run.open()
+    await tb.cycles(60)
+    falls = len(watch.link_falls)
+    tb.driver.ltssm.surprise_down()
+    await tb.wait_for(lambda: len(watch.link_falls) > falls, 20, "link_up low")
+    finish(tb, await run.close(watch.link_falls[falls], "LRC_CONTAIN_STA_CAUSE_FATAL"))
+
+
+@cocotb.test()
+async def trigger_latency_write_deadline(dut):
+    """AW deadline with W held: detection is AW acceptance plus the timeout."""
+    tb, watch = await trigger_bring_up(dut)
+    tb.cpu.hold("w", True)
+    aws = len(tb.monitor.aw_log)
+    blocked = cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x1000, fill(21, 256), axi_id=5))
+    await tb.wait_for(lambda: len(tb.monitor.aw_log) > aws, 400, "AW of the held write")
+    detection = tb.monitor.aw_log[aws][0] + TIMEOUT
+    run = TriggerRun(tb, watch, "write_deadline")
+    await tb.wait_for(lambda: tb.cycle >= detection - 150, TIMEOUT, "shortly before the deadline")
+    await run.open()
+    await tb.wait_for(lambda: watch.rise_after(detection - 100) is not None, 400, "link_disable_req")
+    tb.cpu.hold("w", False)
+    errors = await run.close(detection, "LRC_CONTAIN_STA_CAUSE_DEADLINE")
+    result = await tb.within(blocked, 400, "held write answered")
+    if result.resp != SLVERR:
+        errors.append(f"held write resp {int(result.resp)}, expected SLVERR")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def trigger_latency_posted_progress(dut):
+    """P queue head without credit: detection is the B of the write at the head plus the timeout."""
+    tb, watch = await trigger_bring_up(dut)
+    tb.port.hold_credit.add("P")
+    hdr, data = tb.link.config.advertise["P"]
+    count = min(hdr, data // 16)
+    for k in range(count):
+        await tb.within(tb.cpu.write(MEM_WINDOW + 0x100 * k, fill(k, 256), axi_id=k % 4), 4000,
+                        "write using up posted credits")
+    await tb.wait_for(lambda: len([1 for _, raw in tb.port.received if decode(raw).is_mem
+                                   and decode(raw).has_data]) >= count, 8000, "writes on the link")
+    bs = len(tb.monitor.b_log)
+    head = await tb.within(tb.cpu.write(MEM_WINDOW + 0x10000, fill(99, 256), axi_id=6), 4000,
+                           "write that heads the P queue")
+    if head.resp != OKAY:
+        raise AssertionError(f"head write resp {int(head.resp)}")
+    detection = tb.monitor.b_log[bs][0] + TIMEOUT
+    run = TriggerRun(tb, watch, "posted_progress")
+    await tb.wait_for(lambda: tb.cycle >= detection - 150, TIMEOUT, "shortly before the head timer")
+    await run.open()
+    errors = await run.close(detection, None)
+    tb.port.return_held_credits()
+    finish(tb, errors)
