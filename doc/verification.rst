@@ -322,30 +322,34 @@ collected (KI-28).
        ``cp_log_kept``
      - resets, DR-4, DR-5
    * - ``contain_split_read_err_fatal``
-     - A 512-byte read leaves as four MRd of 128 bytes with their own tags.
-       The device completes the first two, RREADY is high one cycle in
-       eight, and ERR_FATAL arrives after the first R beat. The eight beats
-       arrive once and in order with one RLAST, OKAY beats carry the device's
-       bytes, every beat after the first failed one is SLVERR with all-ones
-       data, the completions of the last two tags, sent once the disable
-       request is up, never reach R, and the burst ends within its AR plus
-       timeout plus 64. The LTSSM takes 300 cycles to disable the link, so
-       those completions reach the pins
+     - A 512-byte read leaves as four MRd of 128 bytes with their own tags,
+       and RREADY is high one cycle in eight. ERR_FATAL arrives in two rounds
+       with a release between them, once the device has completed two tags
+       and once it has completed all four and R has taken the first beat.
+       The eight beats arrive once and in order with one RLAST, OKAY beats
+       carry the device's bytes, every beat after the first failed one is
+       SLVERR with all-ones data, completions sent once the disable request
+       is up never reach R, and the burst ends within its AR plus timeout
+       plus 64. The LTSSM takes 300 cycles to disable the link, so those
+       completions reach the pins. In the second round the burst must be
+       under way and unfinished when the disable request rises
      - none
      - containment, where requests meet
    * - ``contain_split_read_ring_ecc``
-     - As above, with a double-bit injection into the completion ring just
-       before the second tag's completion, which is sent 60 cycles ahead of
-       the first one. Its tag is not the oldest of the AXI ID, so its line is
-       read back from the ring in the middle of the burst. ECC_STATUS(3)
-       UNCORRECTABLE and CAUSE_FATAL are set
+     - As the second round above, with a double-bit injection into the
+       completion ring just before the last tag's completion, which is sent
+       60 cycles ahead of the other three. The damaged line holds the last
+       beats and is read back after the clean beats of the other tags, and
+       the burst must be under way and unfinished when the disable request
+       rises. ECC_STATUS(3) UNCORRECTABLE and CAUSE_FATAL are set
      - none
      - containment, DR-2
    * - ``contain_split_read_cpl_at_trigger``
-     - As above, in two rounds with a release between them. The third tag's
-       completion ends in the same beat as ERR_FATAL, then on ``link_rx`` in
-       the detection cycle of ERR_FATAL (its end beat plus 7). Only the
-       fourth tag's completion follows the disable request
+     - As the first round above, in two rounds with a release between them.
+       After two tags have completed, the third tag's completion ends in the
+       same beat as ERR_FATAL, then on ``link_rx`` in the detection cycle of
+       ERR_FATAL (its end beat plus 7). Only the fourth tag's completion
+       follows the disable request
      - none
      - containment, where requests meet
    * - ``write_deadline_4k_smallest_timeout``

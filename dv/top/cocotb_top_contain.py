@@ -220,6 +220,9 @@ class SplitRead:
         result = await self.tb.within(self.task, TIMEOUT + 2000, "split read answered")
         bound = self.ar_cycle + TIMEOUT + ANSWER_MARGIN
         errors = burst_errors(self.beats(), self.data, contained, late_from, bound)
+        if contained is not None and contained > self.ar_cycle + TIMEOUT - 2 * ANSWER_MARGIN:
+            errors.append(f"disable request at AR + {contained - self.ar_cycle}, near the read's own timeout, "
+                          "so the stimulus missed the burst")
         if result.resp != SLVERR:
             errors.append(f"burst resp {int(result.resp)}, expected SLVERR")
         if errors:
@@ -270,25 +273,47 @@ async def after_contain(tb, release=True):
     return status, errors
 
 
+def half_sent_errors(split, contained):
+    """The burst must be under way on R, and not finished, when the disable request rises."""
+    taken = [beat for beat in split.beats() if beat.accepted <= contained]
+    if not 0 < len(taken) < SplitRead.SIZE // LANES:
+        return [f"{len(taken)} beats taken by the disable request at {contained}, so the burst was not half sent"]
+    return []
+
+
 @cocotb.test()
 async def contain_split_read_err_fatal(dut):
-    """ERR_FATAL after two of four tags of a 512-byte read completed, R throttled mid-burst."""
+    """ERR_FATAL with a 512-byte read split over four tags.
+
+    In the first round the device has completed two tags. In the second it has
+    completed all four and R, throttled, is half way through the burst.
+    """
     tb, watch, ready = await contained_bring_up(dut)
-    split = SplitRead(tb, watch, 0x4000, 31)
-    await split.issue()
-    ready.mode = "throttle"
-    split.complete(0)
-    split.complete(1)
-    await first_beat_taken(tb, split)
-    start = tb.cycle
-    tb.device_send(msg_tlp(ERR_FATAL, requester_id=DEVICE_ID, routing=MSG_ROUTE_RC))
-    contained = await send_late(tb, split, watch, 2, start)
-    ready.mode = "open"
-    errors = await split.finish(contained, late_from=4)
-    status, more = await after_contain(tb)
-    errors += more
-    if not status & tb.reg("LRC_CONTAIN_STA_CAUSE_MESSAGE"):
-        errors.append(f"CONTAIN_STATUS {status:#x} without CAUSE_MESSAGE")
+    errors = []
+    for round_, completed in enumerate((2, 4)):
+        split = SplitRead(tb, watch, 0x4000 + 0x1000 * round_, 31 + round_)
+        await split.issue()
+        ready.mode = "throttle"
+        for index in range(completed):
+            split.complete(index)
+        if completed == 4:
+            await first_beat_taken(tb, split)
+        else:
+            await tb.cycles(100)
+        tb.log.info("round %d: %d tags completed, %d R beats taken before ERR_FATAL", round_, completed,
+                    len(split.beats()))
+        start = tb.cycle
+        tb.device_send(msg_tlp(ERR_FATAL, requester_id=DEVICE_ID, routing=MSG_ROUTE_RC))
+        contained = await send_late(tb, split, watch, completed, start)
+        ready.mode = "open"
+        more = await split.finish(contained, late_from=2 * completed)
+        if completed == 4 and contained is not None:
+            more += half_sent_errors(split, contained)
+        status, contain = await after_contain(tb)
+        more += contain
+        if not status & tb.reg("LRC_CONTAIN_STA_CAUSE_MESSAGE"):
+            more.append(f"CONTAIN_STATUS {status:#x} without CAUSE_MESSAGE")
+        errors += [f"round {round_}: {e}" for e in more]
     errors += tb.final_errors()
     assert not errors, "\n".join(errors[:16])
 
@@ -302,16 +327,21 @@ async def contain_split_read_ring_ecc(dut):
     await split.issue()
     ready.mode = "throttle"
 
-    # The second tag completes first. Its tag is not the oldest of the AXI ID,
-    # so its line is read back from the ring once the first tag has gone out.
+    # The last tag completes first, so the damaged line holds the last beats
+    # and is read back from the ring after the clean beats of the other tags.
     await tb.write_reg("LRC_ECC_INJECT", tb.reg("LRC_ECC_INJECT_DOUBLE"), ram)
     start = tb.cycle
-    split.complete(1)
+    split.complete(3)
     await tb.cycles(60)
-    split.complete(0)
-    contained = await send_late(tb, split, watch, 2, start)
+    for index in (0, 1, 2):
+        split.complete(index)
+    contained = await send_late(tb, split, watch, 4, start)
     ready.mode = "open"
-    errors = await split.finish(contained, late_from=4)
+    errors = await split.finish(contained, late_from=8)
+    if contained is not None:
+        errors += half_sent_errors(split, contained)
+    tb.log.info("beats (resp, presented, accepted) %s, disable request at %s",
+                [(beat.resp, beat.presented, beat.accepted) for beat in split.beats()], contained)
     ecc = await tb.read_reg("LRC_ECC_STATUS", ram)
     if not ecc & tb.reg("LRC_ECC_STATUS_UNCORRECTABLE"):
         errors.append(f"ECC_STATUS(3) {ecc:#x} without UNCORRECTABLE")
@@ -339,7 +369,7 @@ async def contain_split_read_cpl_at_trigger(dut):
         ready.mode = "throttle"
         split.complete(0)
         split.complete(1)
-        await first_beat_taken(tb, split)
+        await tb.cycles(100)
         start = tb.cycle
         fatal = msg_tlp(ERR_FATAL, requester_id=DEVICE_ID, routing=MSG_ROUTE_RC)
         third = split.mrds[2]
