@@ -354,7 +354,7 @@ collected (KI-28).
      - containment, where requests meet
    * - ``write_deadline_4k_smallest_timeout``
      - Timeout from Device Control 2 value 1h (39,975 cycles, the smallest
-       range) with CPL_TIMEOUT zero, posted credits returned one TLP per 9,328
+       range) with CPL_TIMEOUT zero, posted credits returned one TLP per 9,327
        cycles, and a 4 KB write behind the full W path. Every write is
        answered within its AW plus timeout plus 64, at least one through
        containment, with CAUSE_DEADLINE
@@ -369,6 +369,13 @@ collected (KI-28).
        timeouts that follow
      - none
      - DR-13, answer bound
+   * - ``timeout_answer_bound_single_beat_reads``
+     - STORM_THRESHOLD 0. Thirty-two 64-byte reads on their own IDs to a
+       device that never answers, accepted on consecutive cycles with RREADY
+       high. Every read gets SLVERR with all-ones data within its AR plus
+       timeout plus 64
+     - none
+     - DR-7, answer bound
    * - ``trigger_latency_err_fatal`` ..
        ``trigger_latency_posted_progress``
      - Each containment trigger alone, with a 64-byte read that the device

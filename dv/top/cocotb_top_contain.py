@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
-from cocotb_top_errors import contain_status, fill, release_containment
+from cocotb_top_errors import contain_status, fill, release_containment, trickle_posted_credits
 from env.ltssm import LtssmDelays, signal_bit
 from env.tlp import CFGWR0, ERR_FATAL, IOWR, MSG_ROUTE_RC, decode, msg_tlp
 from model.refmodel import OKAY, SLVERR, WIN_IO, Window
@@ -401,14 +401,6 @@ async def contain_split_read_cpl_at_trigger(dut):
 
 
 # ANSWER BOUND CORNERS
-async def trickle_posted_credits(tb, period):
-    """Return one held posted credit every period cycles until the link disable request rises."""
-    while not tb.disable_log[-1][1]:
-        await tb.cycles(period)
-        if tb.port.held_credits and not tb.disable_log[-1][1]:
-            tb.link.release(*tb.port.held_credits.pop(0))
-
-
 @cocotb.test()
 async def write_deadline_4k_smallest_timeout(dut):
     """A 4 KB write behind the full W path at the 75 us range: B within AW + timeout + 64."""
@@ -455,6 +447,23 @@ async def write_deadline_4k_smallest_timeout(dut):
         await tb.link_active(40000)
     errors += tb.final_errors()
     assert not errors, "\n".join(errors[:16])
+
+
+@cocotb.test()
+async def timeout_answer_bound_single_beat_reads(dut):
+    """Thirty-two 64-byte reads to a dead device, accepted back to back: each answered by AR + timeout + 64."""
+    tb = Testbench(dut)
+    await tb.bring_up(timeout_cycles=TIMEOUT)
+    await tb.write_reg("LRC_STORM_THRESHOLD", 0)
+    tb.port.swallow_requests = True
+    reads = [cocotb.start_soon(tb.cpu.read(MEM_WINDOW + 0x40 * k, 64, axi_id=k)) for k in range(32)]
+    for read in reads:
+        await tb.within(read, 2 * TIMEOUT + 4000, "read to a dead device")
+    answered = sorted((r for r in tb.responses.completed if r.kind == "read"), key=lambda r: r.accept_cycle)
+    tb.log.info("AR cycles %s", [r.accept_cycle - answered[0].accept_cycle for r in answered])
+    tb.log.info("answers after AR + timeout %s", [r.done_cycle - r.accept_cycle - TIMEOUT for r in answered])
+    errors = ContainmentChecker(TIMEOUT).check_answers(answered)
+    finish(tb, errors)
 
 
 async def add_io_window(tb):

@@ -10,6 +10,9 @@ KNOWN = {
                                         "limit off, a parked ECAM or I/O write gets no B by its AW + 3,000 + "
                                         "64 (none at all before a drain), because a parked write is answered "
                                         "only once it gets a tag or the drain discards it",
+    "timeout_answer_bound_single_beat_reads": "32 single-beat reads accepted on consecutive cycles time out "
+                                              "at AR + 3,000 + 34 and are answered one per 3 to 4 cycles, so "
+                                              "the twelfth and later miss AR + timeout + 64 (the last by 61)",
     "trigger_latency_storm": "link_disable_req rises 53 cycles after the eighth timeout of a storm is due "
                              "(AR + timeout), above the 16-cycle budget",
     "trigger_latency_quarantine": "link_disable_req rises 34 cycles after the timeout that quarantines the "
@@ -24,6 +27,7 @@ TESTS = [
     "contain_split_read_cpl_at_trigger",
     "write_deadline_4k_smallest_timeout",
     "parked_np_write_tags_quarantined",
+    "timeout_answer_bound_single_beat_reads",
     "trigger_latency_err_fatal",
     "trigger_latency_uncorrectable",
     "trigger_latency_storm",
