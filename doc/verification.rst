@@ -380,8 +380,8 @@ collected (KI-28).
        ``trigger_latency_posted_progress``
      - Each containment trigger alone, with a 64-byte read that the device
        never answers and a four-byte device write every other cycle from
-       about 150 cycles before detection, and an LTSSM that takes 300 cycles
-       to disable the link. The disable request must rise within 16 cycles
+       before detection until 400 cycles after the disable request, and an
+       LTSSM that takes 300 cycles to disable the link. The disable request must rise within 16 cycles
        of detection, the read gets SLVERR with all-ones data, the cause bit is
        set, and no device write reaches the host after one that was dropped.
        Each test prints ``contain_<trigger>_disable`` (target at most 16),
