@@ -239,6 +239,7 @@ module lrc_ring_formal
     logic read_valid_match;
     logic data_match;
     logic hold_match;
+    logic flush_clears;
   } checks_t;
 
   checks_t holds;
@@ -255,6 +256,16 @@ module lrc_ring_formal
   // The drop state is internal to the ring.
   assign holds.hold_match = u_ring.overflow_hold == hold;
 
+  // FLUSH
+  // flush is drain.link_reset at every instance, and drain itself does not
+  // reach the ring. The cycle after it nothing is written, committed or held.
+  logic after_flush;
+
+  always_ff @(posedge clk) after_flush <= rst_n && flush;
+
+  assign holds.flush_clears = !after_flush ||
+      (wr_ptr == '0 && committed_ptr == '0 && !u_ring.overflow_hold);
+
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
@@ -264,6 +275,8 @@ module lrc_ring_formal
 `else
   assert property (@(posedge clk) !rst_n || &holds) else $error("holds %b", holds);
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush |=> wr_ptr == '0 && committed_ptr == '0 && !u_ring.overflow_hold);
   assert property (@(posedge clk) disable iff (!rst_n) rollback && !accept && !flush |=>
       wr_ptr == $past(committed_ptr));
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !flush && !accept |-> overflow);
