@@ -15,6 +15,8 @@ RING = PKG + ["rtl/common/lrc_secded_pkg.sv", "rtl/common/lrc_secded_enc.sv", "r
               "rtl/common/lrc_ram.sv", "rtl/common/lrc_ring.sv"]
 TAGS = PKG + FIFO + ["rtl/outbound/lrc_outbound_pkg.sv", "rtl/outbound/lrc_tag_table.sv"]
 ORDER = PKG + ["rtl/receive/lrc_receive_pkg.sv", "rtl/receive/lrc_order.sv"]
+REPLAY = PKG + ["rtl/common/lrc_secded_pkg.sv", "rtl/common/lrc_secded_enc.sv", "rtl/common/lrc_secded_dec.sv",
+                "rtl/common/lrc_ram.sv", "rtl/dl_tx/lrc_dl_tx_replay.sv"]
 
 # name, harness with its parameters, sources, cycles
 HARNESSES = [
@@ -29,6 +31,11 @@ HARNESSES = [
                  TAGS + ["dv/formal/lrc_tag_table_formal.sv"], 100000, id="tag_table"),
     pytest.param("tag_table_send_at_timeout", "lrc_tag_table_formal#(.SEND_AT_TIMEOUT(1))",
                  TAGS + ["dv/formal/lrc_tag_table_formal.sv"], 100000, id="tag_table_send_at_timeout"),
+    pytest.param("dl_tx_replay", "lrc_dl_tx_replay_formal", REPLAY + ["dv/formal/lrc_dl_tx_replay_formal.sv"],
+                 200000, id="dl_tx_replay"),
+    pytest.param("dl_tx_seq", "lrc_dl_tx_seq_formal",
+                 REPLAY + ["rtl/sim/fakeram7_2048x39.sv", "dv/formal/lrc_dl_tx_seq_formal.sv"], 200000,
+                 id="dl_tx_seq"),
 ]
 
 
