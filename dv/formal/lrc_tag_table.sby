@@ -5,7 +5,7 @@ send_at_timeout
 [options]
 timeout 600
 mode bmc
-ownership: depth 10
+ownership: depth 12
 send_at_timeout: depth 8
 
 [engines]

@@ -4,7 +4,7 @@ module lrc_tag_table_formal
   import lrc_outbound_pkg::*;
 #(
     parameter bit SEND_AT_TIMEOUT = 1'b1,  // a tag may be sent in the cycle it times out
-    localparam int unsigned CHOICE_BITS = 40
+    localparam int unsigned CHOICE_BITS = 48
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -174,10 +174,29 @@ module lrc_tag_table_formal
     end
   end
 
+  // DRAIN AND LINK RESET
+  // Drain ends only through a one-cycle link reset, as lrc_err sequences it.
+  logic drain_level;
+  logic link_reset;
+
+  assign link_reset = drain_level && choice[46];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_level <= 1'b0;
+    end else if (link_reset) begin
+      drain_level <= choice[47];
+    end else if (!drain_level) begin
+      drain_level <= &choice[45:40];  // rare in simulation
+    end
+  end
+
   always_comb begin
-    settings = '0;
-    drain    = '0;
-    cpl_lookup = '0;
+    settings         = '0;
+    drain            = '0;
+    drain.drain      = drain_level;
+    drain.link_reset = link_reset;
+    cpl_lookup       = '0;
   end
 
   // ===========================================================================
@@ -251,7 +270,7 @@ module lrc_tag_table_formal
   assign take_tag = read_take ? rd_tag : np_tag;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || link_reset) begin
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         state[tag]    <= TAG_FREE;
         sent[tag]     <= 1'b0;
@@ -332,13 +351,14 @@ module lrc_tag_table_formal
     end
   end
 
+  // A link reset starts the count again, as a reset does.
   always_ff @(posedge clk) begin
-    if (!rst_n || rd_tag_valid || !free_read_tag) begin
+    if (!rst_n || link_reset || rd_tag_valid || !free_read_tag) begin
       offer_wait <= '0;
     end else if (offer_wait != '1) begin
       offer_wait <= offer_wait + 1'b1;
     end
-    if (!rst_n || np_tag_valid || !free_np_tag) begin
+    if (!rst_n || link_reset || np_tag_valid || !free_np_tag) begin
       np_offer_wait <= '0;
     end else if (np_offer_wait != '1) begin
       np_offer_wait <= np_offer_wait + 1'b1;
@@ -362,6 +382,7 @@ module lrc_tag_table_formal
     logic [NUM_TAGS-1:0] pool_match;
     logic fifo_shape;
     logic np_next_match;
+    logic reset_clears;
   } checks_t;
 
   checks_t holds;
@@ -380,7 +401,26 @@ module lrc_tag_table_formal
 
   logic settled;  // the cycle after the first one out of reset
 
-  always_ff @(posedge clk) settled <= rst_n;
+  always_ff @(posedge clk) settled <= rst_n && !link_reset;
+
+  // LINK RESET
+  // The cycle after a link reset no tag is allocated, expired or
+  // quarantined, and no ring space is reserved.
+  logic after_link_reset;
+  logic table_empty;
+
+  always_ff @(posedge clk) after_link_reset <= rst_n && link_reset;
+
+  always_comb begin
+    table_empty = tag_expired == '0 && quarantine_count == '0 && u_table.reserved_dw == '0;
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      if (u_table.allocated[tag] || u_table.quarantined[tag]) begin
+        table_empty = 1'b0;
+      end
+    end
+  end
+
+  assign holds.reset_clears = !after_link_reset || table_empty;
 
   // The FIFO wraps at its depth, which is not a power of two.
   function automatic logic [2:0] wrap_index(input logic [3:0] index);
@@ -449,9 +489,10 @@ module lrc_tag_table_formal
   assert property (@(posedge clk) disable iff (!rst_n) np_tag_valid |-> !busy[np_tag] && np_tag >= tag_t'(READ_TAGS));
   assert property (@(posedge clk) disable iff (!rst_n) quarantine_count == (TAG_INDEX_BITS + 1)'($countones(held)));
   assert property (@(posedge clk) disable iff (!rst_n) tag_expired == expired);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) link_reset |=> table_empty);
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
       (free_read_tag && !rd_tag_valid) [* OFFER_BOUND] |-> !(free_read_tag && !rd_tag_valid));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
       (free_np_tag && !np_tag_valid) [* NP_OFFER_BOUND] |-> !(free_np_tag && !np_tag_valid));
 
   // SIMULATION COUNT
