@@ -3,8 +3,10 @@ Formal proofs
 
 We prove with SymbiYosys the properties that random simulation reaches least
 often: the release order of ``lrc_order``, exclusive ownership of tags in
-``lrc_tag_table``, and nothing lost, duplicated or reordered in ``lrc_fifo``
-and ``lrc_ring``. Each unit is wrapped in a harness under ``dv/formal``. The
+``lrc_tag_table``, nothing lost, duplicated or reordered in ``lrc_fifo`` and
+``lrc_ring``, and the sequence numbers, purges and replays of the replay
+control ``lrc_dl_tx_replay``. Each unit is wrapped in a harness under
+``dv/formal``. The
 harness plays the units around it with free inputs, keeps shadow state written
 from the specification and the unit documents, and checks the unit against
 it. No RTL file is changed for the proofs.
@@ -44,13 +46,27 @@ widths never shrink, so posted numbers stay 12 bits and tags 10 bits.
    * - ``lrc_tag_table``
      - ``LRC_FORMAL_CONFIG`` (8 tags, 6 read and 2 non-posted)
      - stands in for ``lrc_axi_out``, ``lrc_tx_tl``, the receive side and the
-       answer engines, completions with a status other than SC
+       answer engines, completions with a status other than SC, drain and
+       link reset as ``lrc_err`` drives them
+   * - ``lrc_dl_tx_replay``
+     - 4 index entries (3 TLPs unacknowledged), 32-DW ring, TLPs of 8 to 11
+       ring DWs, 12-bit sequence numbers
+     - stands in for the frame stage (one TLP at a time, nullified TLPs), the
+       stream buffer and ring (fill in steps of up to 7 DWs), the packer and
+       its descriptor queue, free ACK and NAK numbers, free timer limits,
+       drain and link reset
+   * - ``lrc_dl_tx_replay``
+     - 2048 index entries, index RAM cut out
+     - TLPs that take no ring space, free ACK and NAK numbers, drain and link
+       reset
 
 Properties
 ----------
 
-Figures are from ``make formal``, which took 2 minutes 35 seconds in all. Run
-times vary by a factor of up to two between runs on a shared machine.
+Figures are from a run of ``scripts/formal.sh``, the script behind ``make
+formal``, which took 11 minutes 45 seconds in
+all on a shared machine with a load average of about 35 on 8 cores. Times are
+wall times and shrink by a factor of two to three on an idle machine.
 Unbounded means proved for every reachable state, by k-induction or PDR. A
 bounded check covers every input sequence of the stated number of steps from
 reset, and step 0 is the reset cycle.
@@ -69,27 +85,28 @@ reset, and step 0 is the reset cycle.
        pushed before it. With ``out_ready`` held high it leaves within
        ``DEPTH`` cycles.
      - unbounded, PDR
-     - 3 s and 6 s
+     - 5 s and 8 s
    * - ``lrc_ring``
      - ``wr_ptr``, ``committed_ptr`` and ``overflow`` follow the rules of the
        unit document (rollback, then append, then commit, and appends dropped
        from the first one past ``free_ptr`` until the next commit or
        rollback). The write pointer never passes ``free_ptr`` by more than
        one ring, and the free, committed and write pointers stay in order.
+       The cycle after a flush nothing is written, committed or held.
      - unbounded, 1-induction
      - 20 s
    * - ``lrc_ring``
      - A read returns every committed DW of its line 2 cycles after
        acceptance, with the tracked DW exactly once and at its position.
      - bounded, 5 steps
-     - 59 s
+     - 43 s
    * - ``lrc_order``
      - A device read or a stamped completion leaves only after every posted
        entry it must follow has retired (all earlier ones, or with IDO the
        earlier ones of the same ID). An MSI write and an INTx message leave
        only after every earlier posted entry has retired.
      - unbounded, 1-induction
-     - 36 s
+     - 43 s
    * - ``lrc_order``
      - Posted writes, reads and completions reach their ports in queue order,
        each exactly once, and are held until taken. ``intx_valid`` pulses
@@ -107,17 +124,67 @@ reset, and step 0 is the reset cycle.
        ``quarantine_count`` equals the number of tags held after a timeout of
        a sent request, and ``tag_expired`` marks exactly the tags that timed
        out before they were sent. A free read tag is offered within 4 cycles
-       and a free non-posted tag within 2.
-     - bounded, 10 steps
-     - 17 s
+       and a free non-posted tag within 2, counted again from a link reset.
+       The cycle after a link reset no tag is allocated, expired or
+       quarantined and no ring space is reserved.
+     - bounded, 12 steps
+     - 120 s
+   * - ``lrc_dl_tx_replay``
+     - NEXT_TRANSMIT_SEQ counts good TLPs modulo 4096 and holds while a TLP
+       is in the frame stage. At most 3 TLPs are unacknowledged. ACKD_SEQ
+       moves only on an ACK or NAK for an unacknowledged number, and once
+       its purge is done the free position is exactly the end of that TLP.
+       A purge reads the index entry written by the TLP it names. Any other
+       number is reported as ``ERR_DL_PROTOCOL`` in the next cycle and
+       changes nothing. A replay starts at the oldest unacknowledged TLP and
+       the walker queues every TLP of the ring up to the write position once,
+       in order, with its number, length and nullified flag. An ACK during
+       a replay does not shorten it, and a NAK during a replay requests the
+       next one, which starts after the new ACKD_SEQ. REPLAY_NUM counts
+       replays begun without progress, is cleared by an ACK or NAK that frees
+       a TLP, and on a rollover from 3 to 0 ``retrain_request`` and
+       ``ERR_REPLAY_ROLLOVER`` pulse in the next cycle.
+     - unbounded, 1-induction
+     - 279 s
+   * - ``lrc_dl_tx_replay``
+     - With 2048 index entries, never more than 2047 TLPs are
+       unacknowledged, counted by a free 12-bit counter in the harness, and
+       the unit's outstanding count equals it.
+     - unbounded, 1-induction
+     - 49 s
 
-The proofs of ``lrc_order``, ``lrc_ring`` and ``lrc_tag_table`` state every
-property as one expression and assert their conjunction on the present state,
-so that the invariants in the harness serve as induction hypotheses for the
-others. The invariants tie the unit's registers (posted counters, requester ID
+The proofs of ``lrc_order``, ``lrc_ring``, ``lrc_tag_table`` and
+``lrc_dl_tx_replay`` state every property as one expression and assert their
+conjunction on the present state, so that the invariants in the harness serve
+as induction hypotheses for the others. The invariants tie the unit's registers (posted counters, requester ID
 table, tag flags, free tag FIFO) to the shadow state by hierarchical reference.
 The harnesses count outstanding posted entries and never number them, which
 keeps the shadow state free of 12-bit arithmetic.
+
+Replay control
+--------------
+
+The replay harness keeps one record per TLP in the ring (number, start,
+length, nullified) and feeds the walker the framing DW of the record it
+expects next, so the ring data itself is not modelled. Its invariants tie
+the unit's purge state (ACKD_SEQ, the pending purge, the index lookups in
+flight and the last finished purge) to the records, require every index RAM
+entry in use to hold a valid codeword of the entry its TLP wrote, and tie the
+walker position and lookups to the records of the running replay. With TLPs
+of 4 to 7 ring DWs (up to 8 records) the induction step gave no answer within
+10 minutes with bitwuzla and 5 minutes with yices, so the proof uses TLPs of 8
+to 11 ring DWs and at most 4 records. The Verilator run of the harness uses 4
+to 7 DWs.
+
+A drain that is not yet followed by its link reset drops an index lookup in
+flight, so a purge can be lost and the free position stays behind ACKD_SEQ.
+The harness compares the free position only while drain is low, which is
+enough because ``lrc_err`` ends every drain with a link reset that clears the
+sequence numbers and the ring.
+
+The proof of the 2047 limit instantiates the unit with the product's 2048
+index entries and cuts the index RAM out with ``cutpoint``, so its data is
+free. Only the sequence and purge logic is checked there.
 
 Simulation of the harnesses
 ---------------------------
@@ -136,15 +203,24 @@ Send at timeout
 The ``ownership`` task of ``lrc_tag_table.sby`` never sends a tag in the
 cycle its timeout is decided. The ``send_at_timeout`` task allows it, and
 checks to 8 steps that such a tag is quarantined and counted, and that
-``tag_expired`` stays low for it. The task passed in 52 s under
+``tag_expired`` stays low for it. The task passed in 138 s under
 ``scripts/formal.sh``, and ``dv/formal/expected_fail.tsv`` lists no task.
 
 Left out
 --------
 
-- Drain and ``link_reset`` are held low in every harness, and ``flush`` of
-  ``lrc_ring`` and ``lrc_fifo`` is the only reset taken mid-run besides the
-  reset pin.
+- Drain and ``link_reset`` are free in the harnesses of ``lrc_tag_table`` and
+  ``lrc_dl_tx_replay``, shaped as ``lrc_err`` drives them (drain rises at any
+  time and ends only with a one-cycle link reset). ``lrc_ring`` has no drain
+  input, and its ``flush`` is ``drain.link_reset`` at every instance and is
+  free in its harness. Drain and link reset are held low in the harness of
+  ``lrc_order``, and ``lrc_fifo`` has only ``flush``.
+- ``lrc_dl_tx_replay`` runs without ECC injection and with no uncorrectable
+  ring DW, so the walker fault and the nullified replay after an index error
+  are not proved. The replay timer is free (its limit is drawn every cycle),
+  so its own rules are not proved, only how its expiry counts. The stream
+  buffer, the packer and the frame stage are abstract, and their own
+  assertions and unit tests cover them.
 - ``lrc_ring`` runs without ECC injection. Its data check is bounded to 5
   steps, enough for an append, its commit and one read, because the 512-bit
   lines through the SECDED RAM wrapper make the sixth step take minutes.
@@ -158,8 +234,9 @@ Left out
 - ``lrc_tag_table`` sees completions with a non-SC status only, so ring
   reservation, arrival records, CRS re-issue and completion checks are not
   covered. Request lengths are 1 to 4 DWs, so the reservation limit never
-  holds an offer back. Its bound is 10 steps, because k-induction and PDR did
-  not close within 5 minutes and step 11 alone takes a minute. A
+  holds an offer back. Its bound is 12 steps, because k-induction and PDR did
+  not close within 5 minutes, and on a loaded machine step 11 alone takes a
+  minute and a half and step 12 did not finish in 5 minutes. A
   counterexample of this task shows as ERROR, not FAIL, because the witness
   conversion of the ``abc bmc3`` engine fails on this harness. The log names
   the failing step, and the target fails either way.
