@@ -16,6 +16,7 @@ TEST_PLAN = REPO / "doc" / "verification.rst"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 POINT_KINDS = ("line", "branch", "both")
+POINT_SOURCES = ("property", "record")
 
 
 class CheckError(Exception):
@@ -157,50 +158,82 @@ def percent(hit, total):
 
 # COVER POINTS
 def read_cover_points():
+    """Test and source of every cover point, in file order."""
     if not COVER_POINTS.exists():
         raise CheckError(f"{COVER_POINTS.relative_to(REPO)} is missing")
     wanted = {}
-    logged = {}
     for number, raw in enumerate(COVER_POINTS.read_text().splitlines(), 1):
         if not raw.strip() or raw.startswith("#"):
             continue
         fields = raw.split("\t")
-        if (len(fields) not in (2, 3) or not re.fullmatch(r"cp_\w+", fields[0])
-                or not re.fullmatch(r"\w+", fields[1]) or (len(fields) == 3 and fields[2] != "logged")):
-            raise CheckError(f"{COVER_POINTS.relative_to(REPO)}:{number}: expected a cp_ name, a test name "
-                             "and optionally 'logged'")
-        if len(fields) == 3:
-            logged[fields[0]] = fields[1]
-        else:
-            wanted[fields[0]] = fields[1]
+        where = f"{COVER_POINTS.relative_to(REPO)}:{number}"
+        if (len(fields) != 3 or not re.fullmatch(r"cp_\w+", fields[0]) or not re.fullmatch(r"\w+", fields[1])
+                or fields[2] not in POINT_SOURCES):
+            raise CheckError(f"{where}: expected a cp_ name, a test name and one of {', '.join(POINT_SOURCES)}")
+        if fields[0] in wanted:
+            raise CheckError(f"{where}: {fields[0]} is listed twice")
+        wanted[fields[0]] = (fields[1], fields[2])
     planned = set(re.findall(r"\bcp_\w+", TEST_PLAN.read_text())) if TEST_PLAN.exists() else set()
     if not planned:
         raise CheckError(f"no cover points found in {TEST_PLAN.relative_to(REPO)}")
-    missing = sorted(planned - set(wanted) - set(logged))
+    missing = sorted(planned - set(wanted))
     if missing:
         raise CheckError(f"cover points of the test plan not in {COVER_POINTS.name}: {', '.join(missing)}")
-    return wanted, logged
+    return wanted
+
+
+def own_run(path, test):
+    """A run of the test itself, on any traffic seed (_s11) or initial state seed (_init11)."""
+    return re.search(rf"(^|_){re.escape(test)}(_s\d+)?(_init\d+)?$", path.stem) is not None
+
+
+def read_records(path, wanted):
+    """Hits per cover point in the record that the testbench wrote beside a data file."""
+    hits = defaultdict(int)
+    record = path.with_suffix(".cover")
+    if not record.exists():
+        return hits
+    for number, raw in enumerate(record.read_text().splitlines(), 1):
+        fields = raw.split("\t")
+        if len(fields) != 2 or not fields[1].isdigit():
+            raise CheckError(f"{record}:{number}: expected a cover point and a cycle")
+        name = fields[0]
+        if name not in wanted:
+            raise CheckError(f"{record}:{number}: {name} is not in {COVER_POINTS.name}")
+        if wanted[name][1] != "record":
+            raise CheckError(f"{record}:{number}: {name} is a cover property, not a record")
+        hits[name] += 1
+    return hits
 
 
 def cover_hits(files, wanted):
-    """Total hits per cover point, and hits in the runs of its own test."""
+    """Total hits per cover point, and hits in the runs of its own test.
+
+    Records are read only beside counted data files, so that a failing run,
+    whose data file was moved aside, never counts.
+    """
     total = defaultdict(int)
     own = defaultdict(int)
+    present = set()
     for path in files:
+        hits = read_records(path, wanted)
         for point in parse_dat(path, only_user=True):
             name = point.get("o", "")
-            if name in wanted:
-                total[name] += point["count"]
-                if path.stem.endswith("_" + wanted[name]):
-                    own[name] += point["count"]
-    return total, own
+            if name in wanted and wanted[name][1] == "property":
+                hits[name] += point["count"]
+                present.add(name)
+        for name, count in hits.items():
+            total[name] += count
+            if own_run(path, wanted[name][0]):
+                own[name] += count
+    return total, own, present
 
 
 # REPORT
 def report(files):
     merged = merge(files)
     rows = read_exclusions()
-    wanted, logged = read_cover_points()
+    wanted = read_cover_points()
     lines, branches, seen = figures(parse_dat(merged), rows)
     failures = []
 
@@ -248,24 +281,22 @@ def report(files):
         worst = ", ".join(f"{file} ({count})" for count, file in sorted(misses, reverse=True)[:8] if count)
         print(f"Most missed lines and branches: {worst}")
 
-    total, own = cover_hits(files, wanted)
+    total, own, present = cover_hits(files, wanted)
+    set_aside = sorted(DATA.glob("*.failed"))
     print()
-    print(f"{'Cover point':<24} {'Test':<44} {'Hits':>10} {'In test':>10}")
-    for name, test in wanted.items():
-        state = "" if name in total else "missing from the data"
-        if name in total and total[name] == 0:
+    print(f"Cover points of {len(files)} counted runs; {len(set_aside)} failed runs and their records set aside")
+    print(f"{'Cover point':<28} {'Test':<40} {'Source':<9} {'Hits':>8} {'In test':>8}")
+    for name, (test, source) in wanted.items():
+        state = ""
+        if source == "property" and name not in present:
+            state = "missing from the data"
+        elif total[name] == 0:
             state = "unhit"
-        elif name in total and own[name] == 0:
+        elif own[name] == 0:
             state = "not hit by its test"
-        print(f"{name:<24} {test:<44} {total.get(name, 0):>10} {own.get(name, 0):>10}  {state}".rstrip())
+        print(f"{name:<28} {test:<40} {source:<9} {total[name]:>8} {own[name]:>8}  {state}".rstrip())
         if state:
             failures.append(f"{name} {state}")
-
-    # Events that a test only logs are not collected, so each one is a miss
-    for name, test in logged.items():
-        print(f"{name:<24} {test:<44} {'-':>10} {'-':>10}  logged by its test, not collected")
-    if logged:
-        failures.append(f"{len(logged)} cover points are logged by their tests but not collected")
 
     print()
     for failure in failures:
@@ -274,8 +305,7 @@ def report(files):
     return 1 if failures else 0
 
 
-# Exit status 1 is a missed target and 2 a check that could not run, so that
-# CI can tolerate a listed miss without ever tolerating a broken run.
+# Exit status 1 is a missed target and 2 a check that could not run
 def main():
     parser = argparse.ArgumentParser(description="Merge test coverage and check it against the targets.")
     parser.add_argument("files", nargs="*", type=Path, help="data files (default: build/coverage/*.dat)")

@@ -3,7 +3,8 @@ from collections import deque
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from env.link_model import SEQ_MOD, LinkConfig
+from cover_record import CoverRecord
+from env.link_model import OUTSTANDING_LIMIT, SEQ_MOD, LinkConfig
 from env.ltssm import LtssmDelays, signal_bit
 from env.packets import NAK, LinkProtocolError, Unpacker, parse_tlp_packet
 from env.tlp import ERR_FATAL, MSG_ROUTE_RC, decode, msg_tlp, mwr_tlp
@@ -311,6 +312,7 @@ async def access_after_fall(tb, apb_address):
 async def replay_nak_during_replay(dut):
     """NAKs that meet the root port inside a replay, and a bad device replay copy: each TLP once, in order."""
     tb = Testbench(dut, link_config=LinkConfig(name="device", seed=21, nak_turnaround=16))
+    cover = CoverRecord(tb)
     await tb.bring_up(mps_code=1)
     await tb.write_reg("LRC_REPLAY_TIMER", 0xFFFF)
     await tb.write_reg("LRC_ACKNAK_LATENCY", 600)
@@ -334,6 +336,7 @@ async def replay_nak_during_replay(dut):
 
     # one fresh device TLP corrupted, then a replay copy
     corrupted = []
+    naks_at_copy = []
     device_base = tb.link.next_transmit_seq
 
     def corrupt(beat):
@@ -346,6 +349,8 @@ async def replay_nak_during_replay(dut):
                     (replay and seq == device_base + 11 and len(corrupted) == 1):
                 corrupted.append((tb.cycle, seq, replay))
                 slots.append(slot)
+                if replay:
+                    naks_at_copy.append(tb.link.stats["naks_received"])
         return slots
 
     tb.link.beat_corruptor = corrupt
@@ -384,6 +389,8 @@ async def replay_nak_during_replay(dut):
         errors.append(f"sequence numbers {sorted(targets)} never rejected")
     if len(corrupted) != 2:
         errors.append(f"device TLPs corrupted: {corrupted}")
+    elif naks_at_copy and tb.link.stats["naks_received"] > naks_at_copy[0]:
+        cover.hit("cp_bad_replay_copy", corrupted[1][0])
 
     # second NAK inside the first replay
     naks = [(cycle, info[2]) for cycle, info in tb.driver.rx_ends
@@ -398,6 +405,8 @@ async def replay_nak_during_replay(dut):
         if not (started and newest_replayed and newest_replayed[0] > second):
             errors.append(f"NAK {base + 49} at cycle {second} did not arrive during the replay that "
                           f"started after cycle {first}")
+        else:
+            cover.hit("cp_nak_during_replay", second)
     if tb.link.stats["naks_received"] < 2:
         errors.append(f"the root port did not NAK both corrupted device TLPs: {tb.link.stats}")
 
@@ -430,19 +439,21 @@ async def replay_nak_during_replay(dut):
 async def replay_lcrc_error_second_tlp_of_beat(dut):
     """LCRC errors on the second TLP of a beat, each way, for three beat layouts."""
     tb = Testbench(dut, link_config=LinkConfig(name="device", seed=22))
+    cover = CoverRecord(tb)
     await tb.bring_up(mps_code=1)
     tb.track_inbound()
     sent = TransmitLog(tb)
     errors = []
 
     # device TLP layouts and the slot to corrupt
-    layouts = [("two TLPs in one beat, second bad", [0, None], 1, "both"),
-               ("two TLPs in one beat, first bad", [0, None], 0, "both"),
-               ("a straddling TLP ends, the next one bad", [12, None, None], 1, "straddle"),
-               ("three headers in the beat, middle one bad", [14, None, 12], 1, "three")]
+    layouts = [("two TLPs in one beat, second bad", [0, None], 1, "both", "cp_lcrc_second_of_beat"),
+               ("two TLPs in one beat, first bad", [0, None], 0, "both", "cp_lcrc_first_of_beat"),
+               ("a straddling TLP ends, the next one bad", [12, None, None], 1, "straddle",
+                "cp_lcrc_after_straddle"),
+               ("three headers in the beat, middle one bad", [14, None, 12], 1, "three", "cp_lcrc_three_headers")]
     host_writes = ExactlyOnce("device writes at the host", ordered=True)
     index = 0
-    for name, place, bad_slot, shape in layouts:
+    for name, place, bad_slot, shape, point in layouts:
         hits = []
 
         def corrupt(beat, bad_slot=bad_slot, shape=shape, hits=hits):
@@ -476,6 +487,8 @@ async def replay_lcrc_error_second_tlp_of_beat(dut):
             errors.append(f"{name}: layout never produced")
         elif tb.link.stats["naks_received"] == naks:
             errors.append(f"{name}: no NAK from the root port")
+        else:
+            cover.hit(point)
 
     # root port TLPs rejected by slot
     rejected = []
@@ -485,6 +498,7 @@ async def replay_lcrc_error_second_tlp_of_beat(dut):
             wanted = 1 if len(rejected) < 3 else 0
             if slot == wanted:
                 rejected.append((slot, seq))
+                cover.hit("cp_reject_second_of_beat" if slot == 1 else "cp_reject_first_of_beat")
                 return True
         return False
 
@@ -537,6 +551,7 @@ async def replay_lcrc_error_second_tlp_of_beat(dut):
 async def replay_sequence_wrap_full_outstanding(dut):
     """ACKs withheld until the root port stalls, twice, the second time across the wrap at 4096."""
     tb = Testbench(dut, link_config=LinkConfig(name="device", seed=23, turnaround=200))
+    cover = CoverRecord(tb)
     await tb.bring_up(mps_code=1)
     await tb.write_reg("LRC_REPLAY_TIMER", 0xFFFF)
     tb.set_device_bytes(BAR0_PCIE + READ_AREA, fill(77, READ_AREA_SIZE))
@@ -568,6 +583,10 @@ async def replay_sequence_wrap_full_outstanding(dut):
         open_seqs = tb.link.stats["rx_unacked_max"]
         first_open = (tb.link.last_acknak_seq + 1) % SEQ_MOD
         tb.link.config.hold_acks = False
+        if open_seqs == OUTSTANDING_LIMIT:
+            cover.hit("cp_outstanding_limit")
+        if first_open + open_seqs > SEQ_MOD:
+            cover.hit("cp_seq_wrap_open")
         return open_seqs, first_open, len(sent.fresh)
 
     outstanding = []
@@ -607,6 +626,8 @@ async def replay_sequence_wrap_full_outstanding(dut):
                 break
     if tb.link.stats["tx_tlp"] <= SEQ_MOD:
         errors.append(f"the device sent only {tb.link.stats['tx_tlp']} TLPs")
+    elif not tb.link.replay_buffer:
+        cover.hit("cp_rx_seq_wrap")
     errors += tb.final_errors()
     assert not errors, "\n".join(errors[:16])
 
@@ -616,6 +637,7 @@ async def replay_sequence_wrap_full_outstanding(dut):
 async def surprise_down_mid_traffic(dut):
     """Surprise link down with traffic both ways: answers in time, Surprise Down contained, link back."""
     tb = Testbench(dut, link_config=LinkConfig(name="device", seed=24))
+    cover = CoverRecord(tb)
     await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
     await prepare(tb)
     watch = DisableWatch(tb)
@@ -645,6 +667,8 @@ async def surprise_down_mid_traffic(dut):
         errors.append(f"an unmasked fatal Surprise Down did not contain the port (CONTAIN_STATUS {contain:#x})")
     if not signal_bit(dut.err_fatal):
         errors.append("err_fatal low after Surprise Down with fatal reporting enabled")
+    if not errors:
+        cover.hit("cp_surprise_down_contained", watch.rises[0])
 
     # requests accepted during the drain
     opened = watch.rises[0]
@@ -671,6 +695,7 @@ async def surprise_down_mid_traffic(dut):
 async def containment_slow_ltssm(dut):
     """ERR_FATAL with an LTSSM slow to reach Disabled and to come back: release only after link down."""
     tb = Testbench(dut, link_config=LinkConfig(name="device", seed=25), ltssm=SLOW_DISABLE)
+    cover = CoverRecord(tb)
     await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
     await prepare(tb)
     watch = DisableWatch(tb)
@@ -714,6 +739,8 @@ async def containment_slow_ltssm(dut):
         for cycle, before, after in early:
             if not after & active or not after & tb.reg("LRC_CONTAIN_STA_REFUSED"):
                 errors.append(f"release at cycle {cycle}, before link down at {down}, not refused ({after:#x})")
+            else:
+                cover.hit("cp_release_refused_link_up", cycle)
             if before & (tb.reg("LRC_CONTAIN_STA_READY") | tb.reg("LRC_CONTAIN_STA_LINK_DOWN")):
                 errors.append(f"CONTAIN_STATUS {before:#x} at cycle {cycle} shows READY or LINK_DOWN "
                               f"before link down at {down}")
@@ -743,6 +770,7 @@ async def containment_slow_ltssm(dut):
 async def reset_then_first_access(dut, kind):
     """One reset in mid-traffic, then an APB and an AXI read in the first cycle after it ends."""
     tb = Testbench(dut, link_config=LinkConfig(name="device", seed=30))
+    cover = CoverRecord(tb)
     await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
     await prepare(tb)
     watch = DisableWatch(tb)
@@ -818,6 +846,8 @@ async def reset_then_first_access(dut, kind):
         errors.append(f"{kind}: first-cycle read data differs from the device")
     if answer and answer[-1].done_cycle > accepted + TIMEOUT + ANSWER_MARGIN:
         errors.append(f"{kind}: first-cycle read answered at {answer[-1].done_cycle}, accepted at {accepted}")
+    if not errors:
+        cover.hit(f"cp_first_cycle_{kind}", cycle)
 
     if kind == "pin":
         tb.responses.writes.clear()
@@ -843,6 +873,8 @@ async def reset_then_first_access(dut, kind):
         status = await tb.read_reg("LRC_VSEC_ERR_STATUS")
         if not status & err_bit(tb, "LRC_ERR_POISONED"):
             errors.append(f"{kind}: ERR_STATUS {status:#x} lost the poisoned TLP logged before the reset")
+        else:
+            cover.hit("cp_log_kept")
         if kind == "release":
             root = await tb.read_reg("LRC_VSEC_ROOT_ERR_STATUS")
             if not root & tb.reg("LRC_VSEC_ROOT_STA_FATAL"):

@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from cover_record import CoverRecord
 from env.tlp import (ASSERT_INTX, CPL_UR, DEASSERT_INTX, MSG_ROUTE_LOCAL, cpl_tlp, decode, enabled_bytes,
                      mrd_tlp, msg_tlp, mwr_tlp)
 from model.refmodel import (CORRECTABLE_KINDS, OKAY, SLVERR, ErrorExpectation, MemoryImage)
@@ -30,6 +31,7 @@ OP_CYCLES = 60000                # cycle watchdog around one operation
 STALL_CYCLES = 30000             # no handshake anywhere for this long is a deadlock
 ERROR_TIMEOUT = 8000             # completion timeout in the error runs
 ALL_ONES = 0xFF
+FATE_POINTS = dict(ur="cp_rand_cpl_ur", drop="cp_rand_timeout", poison="cp_rand_cpl_poisoned")
 ERROR_KINDS = ("BAD_TLP", "BAD_DLLP", "REPLAY_TIMEOUT", "REPLAY_ROLLOVER", "RECEIVER", "CORRECTED_INT",
                "DL_PROTOCOL", "SURPRISE_DOWN", "POISONED", "FC_PROTOCOL", "CPL_TIMEOUT", "COMPLETER_ABORT",
                "UNEXPECTED_CPL", "RX_OVERFLOW", "MALFORMED", "ECRC", "UNSUPPORTED", "UNCORRECTABLE_INT")
@@ -90,6 +92,10 @@ class DeviceRead:
     first_ar: int = None
 
 
+def b_before(entry, cycle):
+    return entry["b"] is not None and entry["b"] <= cycle
+
+
 # PHASE OF TRAFFIC
 class Traffic:
     """Models and scoreboards of one stretch of traffic between resets."""
@@ -132,6 +138,26 @@ class Traffic:
     def host_region(self, thread):
         return HOST_BUFFER + PHASE_STRIDE * self.phase + 0x10000 * thread
 
+    # COVER RECORDS
+    def ordered(self, point, cycle, stamp, passed):
+        """A passed ordering check that had a device write to follow, and one that IDO let it pass."""
+        if not passed:
+            return
+        count, requester = stamp if isinstance(stamp, tuple) else (stamp, None)
+        ahead = [entry for entry in self.ordering.posted[:count] if entry["writes"]]
+        if any(requester is None or entry["requester_id"] == requester for entry in ahead):
+            self.run.cover.hit(point, cycle)
+        if requester is not None and any(entry["requester_id"] != requester and not b_before(entry, cycle)
+                                         for entry in ahead):
+            self.run.cover.hit("cp_rand_ido", cycle)
+
+    def held_by_strict(self, cycle, entry):
+        """A device write that arrived before the previous one's B and was issued after it."""
+        earlier = [e for e in self.ordering.posted[:entry["index"]] if e["writes"]]
+        previous_b = earlier[-1]["b"] if earlier else None
+        if previous_b is not None and entry["arrival"] < previous_b <= cycle:
+            self.run.cover.hit("cp_rand_strict", cycle)
+
     # WIRE ORDER
     def on_wire(self, cycle, tlp, record):
         """First transmission of a TLP from the device, in the order the root port accepts them."""
@@ -162,6 +188,7 @@ class Traffic:
             return
         if header.ro:
             self.counts["relaxed_cpl"] += 1
+            mrd["relaxed_stamp"] = self.ordering.stamp()
             return
         ido = self.settings.ido
         stamp = self.ordering.stamp(header.completer_id if ido else None)
@@ -170,6 +197,8 @@ class Traffic:
     # HOST SIDE
     def on_aw(self, cycle, write):
         entry = self.ordering.host_aw(cycle, write.address, key=id(write))
+        if entry is not None and self.settings.strict:
+            self.held_by_strict(cycle, entry)
         if not (HOST_BUFFER <= write.address < HOST_BUFFER + 0x100000 or
                 MSI_ADDRESS <= write.address < MSI_ADDRESS + 0x1000):
             self.error(f"host write at {write.address:x} outside every device buffer")
@@ -179,7 +208,7 @@ class Traffic:
                 self.error(f"MSI write at {write.address:x} with no MSI sent")
                 return
             stamp, snapshot = self.msi_queue[rid].pop(0)
-            self.ordering.msi_aw(cycle, stamp)
+            self.ordered("cp_rand_msi_order", cycle, stamp, self.ordering.msi_aw(cycle, stamp))
             wrong = [a for a, v in snapshot.items() if self.tb.host.read_byte(a) != v]
             if wrong:
                 self.error(f"MSI from {rid:04x} at cycle {cycle} reached the host before data at {wrong[0]:x}")
@@ -204,7 +233,8 @@ class Traffic:
         for device_read in self.device_reads.values():
             if not device_read.done and device_read.start & ~63 <= read.address < device_read.end:
                 if device_read.stamp is not None:
-                    self.ordering.device_ar(cycle, device_read.stamp)
+                    self.ordered("cp_rand_ar_order", cycle, device_read.stamp,
+                                 self.ordering.device_ar(cycle, device_read.stamp))
                     self.counts["ordered_checks"] += 1
                 if device_read.first_ar is None:
                     device_read.first_ar = cycle
@@ -229,7 +259,7 @@ class Traffic:
         self.run.tags.request(cycle, header.tag)
         wanted = read_bytes_wanted(header)
         first = wanted[0] if wanted else header.address
-        mrd = dict(tag=header.tag, first=first, stamp=None)
+        mrd = dict(tag=header.tag, first=first, stamp=None, relaxed_stamp=None, split=False, answered=False)
         for read in self.open_reads:
             if read.start <= first < read.end:
                 read.mrds.append(mrd)
@@ -251,12 +281,16 @@ class Traffic:
             # Every MMIO write whose B came before the host saw this read must be ahead of its completion.
             first_ar = read.first_ar
             if first_ar is not None:
+                behind = self.counts["cpl_behind_mmio"]
                 for key, b_cycle in self.cpu_write_b.items():
                     self.counts["cpl_behind_mmio"] += b_cycle < first_ar
                     if b_cycle < first_ar and not self.cpu_bytes.delivered(key):
                         self.error(f"completion for tag {header.tag:x} passed MMIO write {key} (B at {b_cycle}, "
                                    f"AR at {first_ar})")
                         break
+                else:
+                    if self.counts["cpl_behind_mmio"] > behind:
+                        self.run.cover.hit("cp_rand_cpl_behind_mmio", cycle)
         read.completions.append(raw)
         available = 4 * header.payload_dw - (header.lower_address & 3)
         if header.status != 0 or header.byte_count <= available:
@@ -270,6 +304,7 @@ class RandomRun:
         self.settings = settings
         self.rng = random.Random(settings.seed)
         self.tb = Testbench(dut, seed=settings.seed)
+        self.cover = CoverRecord(self.tb)
         # The AXI and PCIe models log every transfer, which takes longer than the simulation.
         for log in (self.tb.cpu.master.write_if.log, self.tb.cpu.master.read_if.log, logging.getLogger("cocotb.pcie")):
             log.setLevel(logging.WARNING)
@@ -300,6 +335,7 @@ class RandomRun:
             return original(seq, tlp, info, replay)
 
         tb.link._tlp_packet = tapped
+        tb.link.rx_log = []
         tb.host.on_aw = lambda cycle, write: self._host("on_aw", cycle, write)
         tb.host.on_commit = lambda cycle, write: self._host("on_commit", cycle, write)
         tb.host.on_b = lambda cycle, write: self._host("on_b", cycle, write)
@@ -390,6 +426,8 @@ class RandomRun:
                                 byte_count=len(data) - cut, lower_address=boundary & 0x7F, attr=attr)]
                 if record_counts:
                     traffic.counts["split_cpl"] += 1
+                if mrd is not None:
+                    mrd["split"] = True
             else:
                 tlps = [cpl_tlp(request.requester_id, request.tag, data, completer_id=COMPLETER_ID,
                                 byte_count=len(data), lower_address=first & 0x7F, attr=attr, ep=ep)]
@@ -425,6 +463,8 @@ class RandomRun:
                 _, _, tlp, record, final = heapq.heappop(self.answers)
                 if final:
                     self.tags.complete(decode(tlp).tag)
+                if record is not None and record[1] and record[0]["answered"]:
+                    self.cover.hit("cp_rand_late_cpl")
                 tb.port.send_direct(tlp, info=record)
 
     def drop_answers(self):
@@ -504,7 +544,7 @@ class RandomRun:
             if kind in ("read", "raw"):
                 traffic.counts["raw"] += kind == "raw"
                 await tb.within(cocotb.start_soon(self.cpu_read(traffic, thread, address, size, read_id, rng,
-                                                                fate_allowed=True)),
+                                                                fate_allowed=True, raw=kind == "raw")),
                                 OP_CYCLES, f"CPU thread {thread} read")
 
     async def cpu_write(self, traffic, thread, address, size, axi_id, rng):
@@ -523,7 +563,7 @@ class RandomRun:
         if result is None or result.resp != OKAY:
             traffic.error(f"MMIO write {address:x}+{size} response {None if result is None else result.resp}")
 
-    async def cpu_read(self, traffic, thread, address, size, axi_id, rng, fate_allowed):
+    async def cpu_read(self, traffic, thread, address, size, axi_id, rng, fate_allowed, raw=False):
         tb = self.tb
         pcie = tb.outbound.decode(address).address
         expected = bytearray(traffic.device_memory.read(pcie, size))
@@ -568,7 +608,23 @@ class RandomRun:
                           + (f" {result.data[wrong]:02x} != {expected[wrong]:02x}" if wrong is not None else "")
                           + f" MRds {[(hex(m['tag']), hex(m['first']), m['fate'], m['cycle']) for m in record.mrds]}"
                           + f" fates {[hex(b) for b in failed]} issued {issued} done {tb.cycle}")
-        self._check_r_order(traffic, axi_id, address, record)
+        ordered = self._check_r_order(traffic, axi_id, address, record)
+        if ordered and result.resp == wanted_resp and wrong is None:
+            self._cover_read(record, raw and not failed)
+
+    def _cover_read(self, record, raw):
+        """A CPU read answered as the model expects, by the completions its MRds got."""
+        cover = self.cover
+        if raw:
+            cover.hit("cp_rand_raw")
+        for mrd in record.mrds:
+            mrd["answered"] = True
+            if mrd["fate"] in FATE_POINTS:
+                cover.hit(FATE_POINTS[mrd["fate"]])
+            if mrd["split"] and mrd["fate"] == "ok":
+                cover.hit("cp_rand_cpl_split")
+            if mrd["tag"] >> 8 == 1:
+                cover.hit("cp_rand_ten_bit")
 
     def _check_r_order(self, traffic, axi_id, address, record):
         request = next((r for r in reversed(self.tb.responses.completed[-64:])
@@ -576,16 +632,29 @@ class RandomRun:
                         and not getattr(r, "claimed", False)), None)
         if request is None:
             traffic.error(f"read {address:x} on ID {axi_id} not seen by the monitor")
-            return
+            return False
         request.claimed = True
         stamps = [m["stamp"] for m in record.mrds if m["stamp"] is not None]
         head = next((m for m in record.mrds if m["first"] <= record.start < m["first"] + BLOCK), None)
+        passed = True
         if head is not None and head["stamp"] is not None:
-            traffic.ordering.completion_to_r(request.first_cycle, head["stamp"])
+            passed = traffic.ordering.completion_to_r(request.first_cycle, head["stamp"])
+            traffic.ordered("cp_rand_r_order", request.first_cycle, head["stamp"], passed)
             traffic.counts["ordered_checks"] += 1
         if stamps:
             last = max(stamps, key=lambda s: s[0] if isinstance(s, tuple) else s)
-            traffic.ordering.completion_to_r(request.done_cycle, last)
+            final = traffic.ordering.completion_to_r(request.done_cycle, last)
+            traffic.ordered("cp_rand_r_order", request.done_cycle, last, final)
+            passed = passed and final
+
+        # A relaxed completion whose R came before the B of a device write that arrived ahead of it
+        for mrd in record.mrds:
+            count = mrd["relaxed_stamp"]
+            if count is not None and any(entry["writes"] and not b_before(entry, request.first_cycle)
+                                         for entry in traffic.ordering.posted[:count]):
+                self.cover.hit("cp_rand_cpl_ro", request.first_cycle)
+                break
+        return passed
 
     # DEVICE THREADS
     async def device_thread(self, traffic, thread, operations):
@@ -684,6 +753,8 @@ class RandomRun:
             if len(read.completions) != 1 or only.status != CPL_UR or only.completer_id != ROOT_ID:
                 traffic.error(f"device read {address:x} in the bridge window: status {only.status}, "
                               f"completer {only.completer_id:04x}, {len(read.completions)} completions")
+            else:
+                self.cover.hit("cp_rand_ur_read")
         return tag + 1
 
     # PHASES
@@ -760,7 +831,8 @@ class RandomRun:
                 if bit != asserted:
                     errors.append(f"INTx line {line} went to {bit} for an {'assert' if asserted else 'deassert'}")
                 if stamps:
-                    traffic.ordering.intx_change(cycle, stamps[0])
+                    traffic.ordered("cp_rand_intx_order", cycle, stamps[0],
+                                    traffic.ordering.intx_change(cycle, stamps[0]))
         errors += traffic.errors
         errors += traffic.ordering.errors
         errors += traffic.device_writes.final_errors()
@@ -786,6 +858,11 @@ class RandomRun:
         status = await tb.read_reg("LRC_VSEC_ERR_STATUS")
         severity = await tb.read_reg("LRC_VSEC_ERR_SEVERITY")
         errors = self.expect.check_status(status, bit_of)
+        counts = self.traffic.counts
+        if counts["poisoned"] and status >> bit_of["POISONED"] & 1:
+            self.cover.hit("cp_rand_poisoned_write")
+        if counts["ur_writes"] and status >> bit_of["UNSUPPORTED"] & 1:
+            self.cover.hit("cp_rand_ur_write")
         link_bits = 1 << bit_of["BAD_TLP"] | 1 << bit_of["RECEIVER"]
         if tb.link.stats["tx_corrupted"] and not status & link_bits:
             errors.append(f"{tb.link.stats['tx_corrupted']} corrupted TLPs sent, ERR_STATUS {status:#x}")
@@ -821,20 +898,19 @@ class RandomRun:
         tb.log.info("phase %d counts %s, ordering checks %s", traffic.phase, traffic.counts,
                     dict(traffic.ordering.checked))
         tb.log.info("link stats %s", tb.link.stats)
-        counts = traffic.counts
-        checked = traffic.ordering.checked
-        settings = self.settings
-        hits = dict(cp_rand_raw=counts["raw"], cp_rand_msi_order=checked["MSI write"],
-                    cp_rand_intx_order=checked["INTx change"], cp_rand_ar_order=checked["device read"],
-                    cp_rand_r_order=checked["completion R"], cp_rand_cpl_split=counts["split_cpl"],
-                    cp_rand_cpl_ro=counts["relaxed_cpl"], cp_rand_cpl_behind_mmio=counts["cpl_behind_mmio"],
-                    cp_rand_ido=settings.ido, cp_rand_strict=settings.strict, cp_rand_ten_bit=settings.ten_bit,
-                    cp_rand_cpl_ur=counts["cpl_ur"], cp_rand_cpl_poisoned=counts["cpl_poisoned"],
-                    cp_rand_timeout=counts["dropped"], cp_rand_late_cpl=counts["late"],
-                    cp_rand_poisoned_write=counts["poisoned"], cp_rand_ur_write=counts["ur_writes"],
-                    cp_rand_ur_read=counts["ur_reads"], cp_rand_replay_in=tb.link.stats["tx_replayed"],
-                    cp_rand_replay_out=tb.link.stats["naks_sent"])
-        tb.log.info("COVER %s", " ".join(name for name, hit in hits.items() if hit))
+
+    def cover_replays(self):
+        """Device TLPs replayed into the root port, and root port TLPs accepted after their NAK."""
+        tb = self.tb
+        if tb.link.stats["tx_replayed"]:
+            self.cover.hit("cp_rand_replay_in")
+        refused = set()
+        for _, seq, verdict in tb.link.rx_log:
+            if verdict in ("bad", "rejected"):
+                refused.add(seq)
+            elif verdict == "accepted" and seq in refused:
+                self.cover.hit("cp_rand_replay_out")
+                refused.discard(seq)
 
 
 # TESTS
@@ -853,6 +929,7 @@ async def mixed_run(dut, seed, errors, ops, completion_faults=True):
     failures += run.errors
     failures += await run.check_errors()
     failures += tb.final_errors()
+    run.cover_replays()
     assert not failures, "\n".join(failures[:25])
 
 
@@ -865,7 +942,7 @@ async def reset_run(dut, seed, ops):
     await tb.cycles(rng.randrange(1500, 6000))
     hot = rng.random() < 0.5
     tb.log.info("%s in mid-traffic at cycle %d", "hot reset" if hot else "reset pin", tb.cycle)
-    tb.log.info("COVER %s", "cp_rand_hot_reset" if hot else "cp_rand_reset_pin")
+    open_requests = len(tb.responses.outstanding())
     traffic.stopping = True
     traffic.quiet = True
     run.drop_answers()
@@ -902,6 +979,8 @@ async def reset_run(dut, seed, ops):
     failures += traffic.device_memory.check(run.device_byte, "device after reset")
     failures += traffic.host_memory.check(tb.host.read_byte, "host after reset")
     failures += tb.responses.final_errors()
+    if open_requests and not failures:
+        run.cover.hit("cp_rand_hot_reset" if hot else "cp_rand_reset_pin")
 
     second, tasks = run.start_traffic(1)
     await run.wait_tasks(tasks, "traffic after reset", 400000)

@@ -21,6 +21,7 @@ module lrc_cover
     input link_beat_t                                    link_rx,
     input logic                                          link_up,
     input logic                                          link_hot_reset_req,
+    input logic                                          link_disable_req,
     input settings_t                                     settings,
     input drain_t                                        drain,
     input drain_status_t                                 drain_status,
@@ -64,6 +65,7 @@ module lrc_cover
   localparam int unsigned RING_DWS = CFG.posted_ring_bytes / 4;
   localparam int unsigned POSTED_PTR_BITS = $clog2(RING_DWS) + 1;
   localparam int unsigned RING_ROOM_DWS = 64;  // one 256-byte TLP
+  localparam int unsigned SLOW_LTSSM_CYCLES = 2000;  // slow LTSSM takes 3,000 down and 2,400 back
 
   // ===========================================================================
   // HANDSHAKES
@@ -142,6 +144,8 @@ module lrc_cover
   logic [15:0] cpl_wait_cycles;
   logic [15:0] ido_wait_cycles;
   logic [15:0] read_stall_cycles;  // outbound read waiting to issue
+  logic [15:0] disable_wait_cycles;  // disable requested, link still up
+  logic [15:0] down_wait_cycles;  // link down and held by no request
   logic        quiet;
 
   assign quiet = !s_axi_resp.aw_ready && !s_axi_resp.w_ready && !s_axi_resp.ar_ready &&
@@ -156,21 +160,23 @@ module lrc_cover
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_aw_open         <= '0;
-      m_writes_open     <= '0;
-      m_reads_open      <= '0;
-      hold_b_cycles     <= '0;
-      hold_r_cycles     <= '0;
-      hold_aw_cycles    <= '0;
-      hold_w_cycles     <= '0;
-      hold_ar_cycles    <= '0;
-      hold_ar_writes    <= '0;
-      m_ar_stall_cycles <= '0;
-      m_r_stall_cycles  <= '0;
-      read_wait_cycles  <= '0;
-      cpl_wait_cycles   <= '0;
-      ido_wait_cycles   <= '0;
-      read_stall_cycles <= '0;
+      s_aw_open           <= '0;
+      m_writes_open       <= '0;
+      m_reads_open        <= '0;
+      hold_b_cycles       <= '0;
+      hold_r_cycles       <= '0;
+      hold_aw_cycles      <= '0;
+      hold_w_cycles       <= '0;
+      hold_ar_cycles      <= '0;
+      hold_ar_writes      <= '0;
+      m_ar_stall_cycles   <= '0;
+      m_r_stall_cycles    <= '0;
+      read_wait_cycles    <= '0;
+      cpl_wait_cycles     <= '0;
+      ido_wait_cycles     <= '0;
+      read_stall_cycles   <= '0;
+      disable_wait_cycles <= '0;
+      down_wait_cycles    <= '0;
     end else begin
       s_aw_open <= s_aw_open + 16'(s_aw_take) - 16'(s_w_take && s_axi_req.w.last);
       m_writes_open <= m_writes_open + 16'(m_aw_take) - 16'(m_b_take);
@@ -203,6 +209,11 @@ module lrc_cover
                           !u_tx_tl.cpl_ordered && u_tx_tl.p_waiting) ? step(ido_wait_cycles) : '0;
       read_stall_cycles <= (u_axi_out.u_read.gen_valid && !u_axi_out.u_read.issue) ?
           step(read_stall_cycles) : '0;
+
+      // link partner slow to leave and to return
+      disable_wait_cycles <= (link_disable_req && link_up) ? step(disable_wait_cycles) : '0;
+      down_wait_cycles <= (!link_up && !link_disable_req && !link_hot_reset_req) ?
+          step(down_wait_cycles) : '0;
     end
   end
 
@@ -346,6 +357,12 @@ module lrc_cover
   cp_release_refused: cover property (disable iff (!rst_n) $rose(u_err.refused));
   cp_hot_reset_drain: cover property (disable iff (!rst_n)
       link_hot_reset_req && drain.drain && !drain_status.outbound_answered);
+  cp_surprise_down: cover property (disable iff (!rst_n)
+      $fell(link_up) && !link_disable_req && !link_hot_reset_req);
+  cp_slow_disable: cover property (disable iff (!rst_n)
+      $fell(link_up) && disable_wait_cycles >= 16'(SLOW_LTSSM_CYCLES));
+  cp_slow_retrain: cover property (disable iff (!rst_n)
+      $rose(link_up) && down_wait_cycles >= 16'(SLOW_LTSSM_CYCLES));
   cp_timeout_storm: cover property (disable iff (!rst_n) u_err.storm_trigger);
   cp_aw_deadline: cover property (disable iff (!rst_n) u_tag_tracker.b_timeout_event);
 
