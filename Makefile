@@ -5,7 +5,7 @@ PYTHON := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint elab test coverage coverage-known-miss formal mutants model synth ci clean
+.PHONY: all setup lint elab test coverage formal mutants model synth ci clean
 
 all: ci
 
@@ -32,11 +32,6 @@ test: setup
 coverage: setup
 	$(PYTHON) scripts/coverage.py
 
-# A missed coverage target is a listed known issue: status 1 is reported and
-# tolerated, while a check that cannot run (status 2) still fails
-coverage-known-miss: setup
-	$(PYTHON) scripts/coverage.py || test $$? -eq 1
-
 mutants: setup
 	$(PYTHON) scripts/mutants.py run
 
@@ -49,7 +44,7 @@ synth:
 formal:
 	scripts/formal.sh
 
-ci: lint elab test coverage-known-miss formal mutants
+ci: lint elab test coverage formal mutants
 
 clean:
 	rm -rf build

@@ -7,8 +7,7 @@ file into ``build/coverage``. ``make coverage`` merges these files with
 ``verilator_coverage``, reports line and branch coverage of the RTL per file
 and in total, and lists the hits of every cover point of the test plan. It
 fails when line or branch coverage of the RTL is below 90 %, or when a cover
-point is missing from the data, has no hit in the run of its own test, or is
-only logged by its test and not collected.
+point is missing from the data or has no hit in the runs of its own test.
 
 Collection
 ----------
@@ -95,14 +94,33 @@ figures are slightly optimistic.
 Cover points
 ------------
 
-``dv/top/lrc_cover.sv`` holds the cover points of the top-level test plan as
-SVA ``cover property`` statements. It is bound into ``lrc_top`` with ``bind``,
-so it sees the ports and, by hierarchical reference, the internal signals it
-needs. Verilator counts each match of a cover property in the data file.
-``dv/coverage/cover_points.tsv`` names every cover point and the test that
-provokes it. ``make coverage`` checks that every cover point named in the test
-plan is listed there, and reports for each one its hits in all runs and in the
-runs of its own test.
+Most cover points of the top-level test plan are SVA ``cover property``
+statements in ``dv/top/lrc_cover.sv``. It is bound into ``lrc_top`` with
+``bind``, so it sees the ports and, by hierarchical reference, the internal
+signals it needs. Verilator counts each match of a cover property in the data
+file.
+
+Events that only the testbench can see, such as the link model's view of a
+replay or of a sequence number wrap, are records instead. A test writes a
+record line, the cover point and the cycle, once its own observation shows
+that the event happened. ``dv/top/cover_record.py`` takes the path of the
+run's data file from the ``+verilator+coverage+file+`` plusarg and writes the
+lines beside it, in ``build/coverage/<folder>_<test>.cover``. The file is
+emptied when the test starts, so no line of an earlier run is left in it.
+``make coverage`` reads a record only beside a counted data file, so the
+records of a failing run, whose data file was moved to ``.failed``, never
+count.
+
+``dv/coverage/cover_points.tsv`` names every cover point, the test that
+provokes it and its source (``property`` or ``record``). ``make coverage``
+checks that every cover point named in the test plan is listed there, and
+stops when a record line cannot be parsed or names a point that is not a
+listed record. It reports for each cover point its hits in all runs and in
+the runs of its own test. The runs of a test include those of every traffic
+seed and initial state seed, so ``random_traffic_s11`` on initial state seed
+23 is a run of ``random_traffic``. A property missing from the data, a point
+without hits and a point that its own test does not hit are each a missed
+target.
 
 The events below are what each cover point counts. Each threshold in cycles is
 below the length of the hold or wait that its test applies.
@@ -210,6 +228,99 @@ below the length of the hold or wait that its test applies.
        cycles to issue
    * - ``cp_late_completion``
      - A completion released for a quarantined tag
+   * - ``cp_surprise_down``
+     - ``link_up`` falling while neither the disable nor the hot reset request
+       is asserted
+   * - ``cp_slow_disable``
+     - ``link_up`` falling after the disable request was asserted for 2,000
+       cycles with the link up
+   * - ``cp_slow_retrain``
+     - ``link_up`` rising after 2,000 cycles down without a disable or hot
+       reset request
+
+The records below are written by the link and random tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cover point
+     - Event
+   * - ``cp_nak_during_replay``
+     - A NAK reaching the root port after its replay started and before the
+       newest TLP of that replay left
+   * - ``cp_bad_replay_copy``
+     - A device replay copy sent with a bad LCRC and NAKed by the root port
+   * - ``cp_lcrc_second_of_beat``, ``cp_lcrc_first_of_beat``
+     - A device TLP with a bad LCRC, second or first of two TLPs ending in one
+       beat, NAKed by the root port
+   * - ``cp_lcrc_after_straddle``, ``cp_lcrc_three_headers``
+     - The same for the TLP after one that straddled into the beat, and for
+       the middle one of three headers in a beat
+   * - ``cp_reject_second_of_beat``, ``cp_reject_first_of_beat``
+     - A root port TLP ending second or first of two in a beat, rejected by
+       the link model
+   * - ``cp_outstanding_limit``
+     - The root port stalled with exactly 2,047 TLPs unacknowledged
+   * - ``cp_seq_wrap_open``
+     - The root port stalled with its unacknowledged TLPs spanning sequence
+       numbers 4095 and 0
+   * - ``cp_rx_seq_wrap``
+     - More than 4,096 device TLPs sent and every one acknowledged
+   * - ``cp_surprise_down_contained``
+     - After a surprise down, Surprise Down in ERR_STATUS and FIRST_ERR,
+       containment active with CAUSE_FATAL, and ``err_fatal`` high
+   * - ``cp_release_refused_link_up``
+     - A release refused, with containment still active, before the LTSSM
+       reached Disabled
+   * - ``cp_first_cycle_pin`` .. ``cp_first_cycle_release``
+     - An AXI read and an APB read presented in the first cycle after the
+       reset ended, both answered as the reference model expects
+   * - ``cp_log_kept``
+     - An error logged before an in-band reset still in ERR_STATUS after it
+   * - ``cp_rand_raw``
+     - An MMIO read of the bytes that its thread has just written, returning
+       them
+   * - ``cp_rand_r_order``, ``cp_rand_ar_order``, ``cp_rand_msi_order``,
+       ``cp_rand_intx_order``
+     - R of a completion, AR of a device read, an MSI write or an INTx change
+       checked after the B of an earlier device write that it must follow
+   * - ``cp_rand_ido``
+     - With IDO, such a check passed while a device write of another
+       requester ahead of it had no B yet
+   * - ``cp_rand_cpl_ro``
+     - R of a relaxed-ordered completion presented before the B of a device
+       write that arrived ahead of the completion
+   * - ``cp_rand_cpl_split``
+     - An MMIO read answered as expected by completions split at a 64-byte
+       boundary
+   * - ``cp_rand_cpl_behind_mmio``
+     - A completion to a device read reaching the device after every MMIO
+       write whose B came before the read's AR
+   * - ``cp_rand_strict``
+     - In strict mode, a device write that arrived before the B of the
+       previous one and was issued after it
+   * - ``cp_rand_ten_bit``
+     - An MMIO read answered as expected with Tag[9:8] = 01b on its MRd
+   * - ``cp_rand_cpl_ur``, ``cp_rand_timeout``, ``cp_rand_cpl_poisoned``
+     - An MMIO read answered SLVERR with all-ones data for an MRd completed
+       UR, never completed or completed poisoned
+   * - ``cp_rand_late_cpl``
+     - A completion sent after its read was answered at the timeout
+   * - ``cp_rand_poisoned_write``, ``cp_rand_ur_write``
+     - A poisoned device write, or a device write into the bridge window,
+       sent, and POISONED or UNSUPPORTED in ERR_STATUS at the end of the run
+   * - ``cp_rand_ur_read``
+     - A device read in the bridge window answered by exactly one UR
+       completion from the root port
+   * - ``cp_rand_replay_in``
+     - A device TLP replayed to the root port
+   * - ``cp_rand_replay_out``
+     - A root port TLP accepted by the link model after it had refused that
+       sequence number
+   * - ``cp_rand_reset_pin``, ``cp_rand_hot_reset``
+     - Reset pin or hot reset with subordinate requests outstanding, with the
+       checks after the link returned met
 
 Exclusions
 ----------
@@ -230,7 +341,8 @@ Running
 the merged data, an lcov file for ``genhtml`` and the sources annotated by
 ``verilator_coverage`` into ``build/coverage_report``. Its exit status is 1
 when a target is missed and 2 when the check cannot run, for example with no
-data, a missing tool or file, an unparsed exclusion or a crash.
+data, a missing tool or file, an unparsed exclusion or record, or a crash.
+``make ci`` runs ``make coverage`` as it is, so both statuses fail CI.
 
 Results
 -------
@@ -251,12 +363,10 @@ counted, and the two runs that are expected failures were set aside.
    * - Branch coverage of the RTL
      - 98.0 % (1,749 of 1,784 branches)
      - at least 90 %
-   * - Cover points of ``dv/top/lrc_cover.sv`` hit by their own test
+   * - Cover properties of ``dv/top/lrc_cover.sv`` at the time, hit by their
+       own test
      - 57 of 57
      - all
-   * - Cover points that the link and random tests only log
-     - 43, not collected
-     - all collected
 
 Eleven rows of ``dv/coverage/exclusions.tsv`` take out 108 source lines, all
 of them constant functions of the CRC and SECDED modules. Every file is at or
@@ -264,7 +374,15 @@ above 90 % of its lines except ``lrc_ram.sv`` (17 of 19). The files below 90 %
 of their branches are ``lrc_tag_tracker.sv`` (7 of 8) and
 ``lrc_transmit_pkg.sv`` (1 of 2).
 
-The 43 cover points of the link and random tests are listed in
-``dv/coverage/cover_points.tsv`` as logged. ``make coverage`` reports them as
-not collected, which is a missed target, so CI runs it through
-``coverage-known-miss``.
+That run came before the cover points of the link and random tests were
+collected. The 43 points that the link and random tests provoke were then
+checked on their own: the link tests and the 16 random tests were run with
+``LRC_COVERAGE=1`` (all passed), and the cover point table of those runs was
+made with the ``read_cover_points`` and ``cover_hits`` functions of
+``scripts/coverage.py``. The script itself stopped before its table with status
+2, because ``lrc_regfile.sv`` has procedural code and no testbench instantiates
+it yet. 42 of the 43 points were hit by their own test. ``cp_rand_ido`` was hit
+by no run, because the random tests never set the IDO attribute on a device
+TLP, so ``lrc_order`` never orders by requester ID (KI-28). The line and branch
+figures of that partial run mean nothing for the whole design and are not
+given.

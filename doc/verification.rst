@@ -86,11 +86,10 @@ Top-level tests
 ---------------
 
 Cover points are named ``cp_*``. Each one is an event that its test provokes
-on purpose and then checks. ``make coverage`` counts them from
-``dv/top/lrc_cover.sv`` and fails when one has no hit in its own test, as the
-coverage notes describe. The random tests and the link tests only log or
-check their own events, so ``make coverage`` lists those cover points as not
-collected (KI-28).
+on purpose and then checks. ``make coverage`` counts them from the cover
+properties of ``dv/top/lrc_cover.sv`` and from the records that the link and
+random tests write, and fails when one has no hit in its own test, as the
+coverage notes describe.
 
 .. list-table::
    :header-rows: 1
@@ -697,11 +696,13 @@ an expected failure at the time of writing, except
        reaches the device after its SLVERR. The quarantine limit or the
        timeout storm starts the drain.
    * - KI-28
-     - The cover points of the link and random tests are logged or checked by
-       those tests but not collected. ``make coverage`` lists them as not
-       collected, which is a missed target.
-     - They need cover properties in ``dv/top/lrc_cover.sv`` or a record
-       that the coverage script reads. Not built.
+     - ``cp_rand_ido`` is never hit, so ``make coverage`` misses its target.
+       The random tests enable IDO in Device Control 2 on two seeds but never
+       set the IDO attribute on a device TLP, and ``lrc_order`` applies
+       ID-based ordering only to TLPs that carry it. No random check sees a
+       device read or completion pass another requester's write.
+     - The random device threads must set the IDO attribute on some
+       requests and the device model on some completions. Not done.
    * - KI-29
      - ``make synth`` has not completed. The speed script did not finish
        ``lrc_tx_tl`` in 40 minutes, ``lrc_tag_tracker`` was stopped in ABC

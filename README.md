@@ -56,18 +56,18 @@ TLP/DLLP link interface on one core clock near 533 MHz on ASAP7.
 make ci
 ```
 
-This creates a Python virtual environment in `.venv` (cocotb 2.1, cocotbext-axi,
-cocotbext-pcie, pytest), then runs `make lint` (Verilator `-Wall` and slang on
-the default and the reduced configuration), `make elab` (Yosys `read_slang`,
-no latch, loop, undriven or multiply driven net), `make test` (unit,
-environment, formal harness and top-level tests, with line, branch and cover
-point data collected), `make coverage` through `coverage-known-miss` (merges
-that data and checks it against 90 % of lines and branches and the test
-plan's cover points, tolerating a listed miss but never a check that cannot
-run), `make formal` (SymbiYosys proofs of `lrc_fifo`, `lrc_order`, `lrc_ring`
-and `lrc_tag_table` at reduced sizes) and `make mutants` (30 one-line RTL
-faults, each of which must make its test fail). Verilator 5.052, slang,
-SymbiYosys and Yosys with `read_slang` must be on `PATH`.
+This creates a Python virtual environment in `.venv` (cocotb 2.1,
+cocotbext-axi, cocotbext-pcie, pytest), then runs `make lint` (Verilator
+`-Wall` and slang on the default and the reduced configuration), `make elab`
+(Yosys `read_slang`, no latch, loop, undriven or multiply driven net),
+`make test` (unit, environment, formal harness and top-level tests, with line,
+branch and cover point data collected), `make coverage` (merges that data and fails
+below 90 % of lines or branches, on any cover point of the test plan that its
+own test does not hit, and on any check that cannot run), `make formal`
+(SymbiYosys proofs of `lrc_fifo`, `lrc_order`, `lrc_ring` and `lrc_tag_table`
+at reduced sizes) and `make mutants` (30 one-line RTL faults, each of which
+must make its test fail). Verilator 5.052, slang, SymbiYosys and Yosys with
+`read_slang` must be on `PATH`.
 
 `make model` runs the three Murphi models with rumur and `make synth`
 synthesizes the units with the OpenROAD flow scripts (`FLOW_HOME`) and times
