@@ -56,89 +56,55 @@ module lrc_tag_order
   // SLOTS
   // ===========================================================================
   read_ticket_t tickets[SLOTS];
-  logic [31:0] deadline[SLOTS];
   logic [SLOTS-1:0] live;  // accepted, last beat not yet planned
-  logic [SLOTS-1:0] waiting;  // an older request of the same ID is live
-  logic [SLOTS-1:0] id_tail;
-  slot_t id_next[SLOTS];
-  logic [SLOTS-1:0] has_next;
+  logic [SLOTS-1:0] head;  // no older request of the same ID is live
   logic [SLOTS-1:0] expired;
+  axi_id_t [SLOTS-1:0] ids;
+  logic [SLOTS-1:0][31:0] deadline;
   logic [SLOTS-1:0] all_taken;
   logic [8:0] taken[SLOTS];
   logic [8:0] real_pieces[SLOTS];
   logic [8:0] open_tags[SLOTS];
   tag_t first_tag[SLOTS];
-  logic [SLOTS-1:0] older[SLOTS];  // bit t: slot t was accepted before this one
   slot_t tail;
-  logic tail_valid;
   logic accept;
-  logic fill_valid;
-  slot_t fill_slot;
+  logic [31:0] budget;
+  logic [1:0][SLOTS-1:0] candidates;
+  logic [1:0][SLOTS-1:0] oldest;
 
-  assign ticket_ready = tail_valid;
-  assign accept       = ticket_valid && ticket_ready;
-  assign empty        = live == '0;
+  assign accept = ticket_valid && ticket_ready;
+  assign empty  = live == '0;
+  assign budget = timeout_offset - 32'(10'(ticket.beats) + 10'(EARLY));
 
-  // FREE SLOTS
-  // Every slot enters the free queue once after reset, then again when its
-  // request retires.
-  logic  filling;
-  slot_t fill_count;
-
-  assign fill_valid = filling || retire_valid;
-  assign fill_slot  = retire_valid ? retire_slot : fill_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      filling    <= 1'b1;
-      fill_count <= '0;
-    end else if (filling && !retire_valid) begin
-      fill_count <= fill_count + 1'b1;
-      if (fill_count == slot_t'(SLOTS - 1)) begin
-        filling <= 1'b0;
-      end
-    end
-  end
-
-  lrc_fifo #(
-      .T    (slot_t),
-      .DEPTH(SLOTS)
-  ) u_free (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (fill_valid),
+  // pick 0 is over ready requests, pick 1 over every request
+  lrc_id_order #(
+      .SLOTS(SLOTS),
+      .PICKS(2)
+  ) u_list (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .in_valid       (ticket_valid),
+      .in_ready       (ticket_ready),
+      .in_id          (ticket.id),
+      .in_time        (ticket.accepted),
+      .in_budget      (budget),
+      .in_slot        (tail),
+      .out_valid      (retire_valid),
+      .out_slot       (retire_slot),
       // verilator lint_off PINCONNECTEMPTY
-      // there are only as many slots as entries
-      .in_ready (),
+      // the successor is only needed by the write answers
+      .out_has_next   (),
+      .out_next       (),
       // verilator lint_on PINCONNECTEMPTY
-      .in_data  (fill_slot),
-      .out_valid(tail_valid),
-      .out_ready(accept),
-      .out_data (tail),
-      // verilator lint_off PINCONNECTEMPTY
-      // the fill level is not needed
-      .count    ()
-      // verilator lint_on PINCONNECTEMPTY
+      .live           (live),
+      .head           (head),
+      .expired        (expired),
+      .id             (ids),
+      .deadline       (deadline),
+      .pick_candidates(candidates),
+      .pick_oldest    (oldest)
   );
-
-  // Same-ID tail of the new ticket
-  logic  [SLOTS-1:0] match;
-  slot_t             match_slot;
-  logic              link;
-
-  always_comb begin
-    match_slot = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      match[s] = live[s] && id_tail[s] && tickets[s].id == ticket.id;
-      if (match[s]) begin
-        match_slot = match_slot | slot_t'(s);
-      end
-    end
-  end
-
-  // A tail retiring in the same cycle no longer holds the new ticket back.
-  assign link = accept && match != '0 && !(retire_valid && retire_slot == match_slot);
 
   // ===========================================================================
   // PIECES OF THE LATEST TICKET
@@ -229,12 +195,8 @@ module lrc_tag_order
   always_ff @(posedge clk) begin
     if (accept) begin
       tickets[tail]     <= ticket;
-      deadline[tail]    <= ticket.accepted + timeout_offset - 32'(ticket.beats) - 32'(EARLY);
       taken[tail]       <= '0;
       real_pieces[tail] <= '0;
-    end
-    if (link) begin
-      id_next[match_slot] <= tail;
     end
     if (take_valid) begin
       taken[take_slot]       <= base_taken + 9'd1;
@@ -247,53 +209,22 @@ module lrc_tag_order
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live      <= '0;
-      waiting   <= '0;
-      id_tail   <= '0;
-      has_next  <= '0;
-      expired   <= '0;
       all_taken <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         open_tags[s] <= '0;
-        older[s]     <= '0;
       end
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        expired[s] <= live[s] && $signed(now - deadline[s]) >= 0;
         open_tags[s] <= ((accept && tail == slot_t'(s)) ? 9'd0 : open_tags[s]) +
             9'(take_real && take_slot == slot_t'(s)) - 9'(done_hit && done_slot == slot_t'(s));
       end
 
-      // retire
-      if (retire_valid) begin
-        live[retire_slot]    <= 1'b0;
-        id_tail[retire_slot] <= 1'b0;
-        if (has_next[retire_slot]) begin
-          waiting[id_next[retire_slot]] <= 1'b0;
-        end
-      end
-
-      // accept
-      if (link) begin
-        id_tail[match_slot]  <= 1'b0;
-        has_next[match_slot] <= 1'b1;
-      end
       if (accept) begin
-        live[tail]      <= 1'b1;
-        waiting[tail]   <= link;
-        id_tail[tail]   <= 1'b1;
-        has_next[tail]  <= 1'b0;
-        expired[tail]   <= 1'b0;
         all_taken[tail] <= ticket.answer != ANSWER_TAGS;
-        older[tail]     <= live;
-        for (int s = 0; s < SLOTS; s++) begin
-          older[s][tail] <= 1'b0;
-        end
       end
       if (take_valid && sum_beats >= (accept ? ticket.beats : latest_target)) begin
         all_taken[take_slot] <= 1'b1;
       end
-
     end
   end
 
@@ -321,34 +252,27 @@ module lrc_tag_order
   // ===========================================================================
   // Oldest first in three registered steps: the candidates, the one with no
   // older candidate, its number.
-  logic [SLOTS-1:0] ready_candidates;
-  logic [SLOTS-1:0] head_candidates;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_candidates <= '0;
-      head_candidates  <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        head_candidates[s] <= live[s] && !waiting[s] && !(busy_valid && busy_slot == slot_t'(s));
-        ready_candidates[s] <= live[s] && !waiting[s] && !(busy_valid && busy_slot == slot_t'(s)) &&
-            ready[s];
-      end
-    end
-  end
-
+  logic [SLOTS-1:0] idle_heads;
   logic [SLOTS-1:0] ready_first;
   logic [SLOTS-1:0] head_first;
 
+  always_comb begin
+    idle_heads = head;
+    if (busy_valid) begin
+      idle_heads[busy_slot] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      candidates  <= '0;
       ready_first <= '0;
       head_first  <= '0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        ready_first[s] <= ready_candidates[s] && (ready_candidates & older[s]) == '0;
-        head_first[s]  <= head_candidates[s] && (head_candidates & older[s]) == '0;
-      end
+      candidates[0] <= idle_heads & ready;
+      candidates[1] <= idle_heads;
+      ready_first   <= oldest[0];
+      head_first    <= oldest[1];
     end
   end
 
@@ -390,22 +314,22 @@ module lrc_tag_order
 
   // The pick is a few cycles old, so it is checked again against the slot.
   assign offer_slot = pick_slot;
-  assign offer_valid    = pick_valid && live[pick_slot] && !waiting[pick_slot] &&
+  assign offer_valid    = pick_valid && head[pick_slot] &&
                           !(busy_valid && busy_slot == pick_slot) &&
                           !(retire_valid && retire_slot == pick_slot);
   assign offer_ready = pick_ready && ready[pick_slot];
-  assign offer_ticket = tickets[pick_slot];
+  always_comb begin
+    offer_ticket    = tickets[pick_slot];
+    offer_ticket.id = ids[pick_slot];
+  end
+
   assign offer_deadline = deadline[pick_slot];
 
   // ===========================================================================
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match));
-
-  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> live[retire_slot]);
-
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !live[tail]);
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> busy_valid && busy_slot == retire_slot);
 
   // the age order picks at most one slot
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

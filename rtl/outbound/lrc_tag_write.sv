@@ -56,11 +56,6 @@ module lrc_tag_write
   typedef logic [TAG_INDEX_BITS-1:0] tag_t;
 
   typedef struct packed {
-    axi_id_t     id;
-    logic [31:0] deadline;
-  } pending_t;
-
-  typedef struct packed {
     logic discard;
     tag_t tag;
   } np_entry_t;
@@ -72,93 +67,60 @@ module lrc_tag_write
   // ===========================================================================
   // SLOTS
   // ===========================================================================
-  axi_id_t id[SLOTS];
-  logic [31:0] deadline[SLOTS];
   logic [1:0] resp[SLOTS];  // from the done event
   tag_t tag[SLOTS];
-  slot_t id_next[SLOTS];
-  logic [SLOTS-1:0] older[SLOTS];  // bit t: slot t was accepted before this one
   logic [SLOTS-1:0] live;
-  logic [SLOTS-1:0] waiting;  // an older write of the same ID is live
-  logic [SLOTS-1:0] id_tail;
-  logic [SLOTS-1:0] has_next;
+  logic [SLOTS-1:0] head;
+  logic [SLOTS-1:0] expired;
+  axi_id_t [SLOTS-1:0] id;
   logic [SLOTS-1:0] done_seen;
   logic [SLOTS-1:0] parked;
   logic [SLOTS-1:0] has_tag;
   logic [SLOTS-1:0] discard;
-  logic [SLOTS-1:0] expired;
   logic [SLOTS-1:0] reported;
+  logic [SLOTS-1:0] contenders;
+  logic [SLOTS-1:0] oldest;
 
   slot_t tail;
-  logic tail_valid;
   logic accept;
   logic answer;
   slot_t answer_slot;
+  logic answer_has_next;
+  slot_t next_slot;
+  logic [31:0] budget;
 
-  assign ticket_ready = tail_valid;
-  assign accept       = ticket_valid && ticket_ready;
+  assign accept = ticket_valid && ticket_ready;
 
-  // FREE SLOTS
-  // Every slot enters the free queue once after reset, then again when it is answered.
-  logic  filling;
-  slot_t fill_count;
-  logic  fill_valid;
-  slot_t fill_slot;
+  assign budget = timeout_offset - 32'd1;
 
-  assign fill_valid = filling || answer;
-  assign fill_slot  = answer ? answer_slot : fill_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      filling    <= 1'b1;
-      fill_count <= '0;
-    end else if (filling && !answer) begin
-      fill_count <= fill_count + 1'b1;
-      if (fill_count == slot_t'(SLOTS - 1)) begin
-        filling <= 1'b0;
-      end
-    end
-  end
-
-  lrc_fifo #(
-      .T    (slot_t),
-      .DEPTH(SLOTS)
-  ) u_free (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (fill_valid),
+  lrc_id_order #(
+      .SLOTS(SLOTS),
+      .PICKS(1)
+  ) u_list (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .in_valid       (ticket_valid),
+      .in_ready       (ticket_ready),
+      .in_id          (ticket_id),
+      .in_time        (ticket_time),
+      .in_budget      (budget),
+      .in_slot        (tail),
+      .out_valid      (answer),
+      .out_slot       (answer_slot),
+      .out_has_next   (answer_has_next),
+      .out_next       (next_slot),
+      .live           (live),
+      .head           (head),
+      .expired        (expired),
+      .id             (id),
       // verilator lint_off PINCONNECTEMPTY
-      // there are only as many slots as entries
-      .in_ready (),
+      // only the expiry is needed
+      .deadline       (),
       // verilator lint_on PINCONNECTEMPTY
-      .in_data  (fill_slot),
-      .out_valid(tail_valid),
-      .out_ready(accept),
-      .out_data (tail),
-      // verilator lint_off PINCONNECTEMPTY
-      // the fill level is not needed
-      .count    ()
-      // verilator lint_on PINCONNECTEMPTY
+      .pick_candidates(contenders),
+      .pick_oldest    (oldest)
   );
-
-  // Same-ID tail of the new ticket
-  logic  [SLOTS-1:0] match;
-  slot_t             match_slot;
-  logic              link;
-
-  always_comb begin
-    match_slot = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      match[s] = live[s] && id_tail[s] && id[s] == ticket_id;
-      if (match[s]) begin
-        match_slot = match_slot | slot_t'(s);
-      end
-    end
-  end
-
-  // A tail answered in the same cycle no longer holds the new ticket back.
-  assign link = accept && match != '0 && !(answer && answer_slot == match_slot);
 
   // ===========================================================================
   // DONE EVENTS AND PARKED TAGS
@@ -284,7 +246,7 @@ module lrc_tag_write
                  (!parked[s] || (has_tag[s] && (discard[s] || tag_done[s] || expired[s] ||
                                                drain.drain)));
       answerable[s] = live[s] && ready[s] && (!expired[s] || reported[s]);
-      eligible[s] = answerable[s] && !waiting[s];
+      eligible[s] = answerable[s] && head[s];
     end
   end
 
@@ -294,13 +256,11 @@ module lrc_tag_write
   // Oldest first in two registered steps: the candidates, then the one with
   // no older candidate. The answered slot is masked out of both steps and its
   // same-ID successor is added to the second, so B can leave every cycle.
-  logic  [SLOTS-1:0] candidates;
-  logic  [SLOTS-1:0] first;
-  logic  [SLOTS-1:0] answer_mask;
-  logic  [SLOTS-1:0] successor;
-  logic  [SLOTS-1:0] contenders;
-  logic              out_free;
-  slot_t             next_slot;
+  logic [SLOTS-1:0] candidates;
+  logic [SLOTS-1:0] first;
+  logic [SLOTS-1:0] answer_mask;
+  logic [SLOTS-1:0] successor;
+  logic             out_free;
 
   assign out_free    = !b_valid || b_ready;
   assign answer      = (first & eligible) != '0 && out_free;
@@ -315,11 +275,9 @@ module lrc_tag_write
     end
   end
 
-  assign next_slot = id_next[answer_slot];
-
   always_comb begin
     successor = '0;
-    if (answer && has_next[answer_slot]) begin
+    if (answer && answer_has_next) begin
       successor[next_slot] = answerable[next_slot];
     end
   end
@@ -332,9 +290,7 @@ module lrc_tag_write
       first      <= '0;
     end else begin
       candidates <= eligible & ~answer_mask;
-      for (int s = 0; s < SLOTS; s++) begin
-        first[s] <= contenders[s] && (contenders & older[s]) == '0;
-      end
+      first      <= oldest;
     end
   end
 
@@ -413,19 +369,7 @@ module lrc_tag_write
   // ===========================================================================
   // SLOT STATE
   // ===========================================================================
-  pending_t ticket_in;
-
-  assign ticket_in.id       = ticket_id;
-  assign ticket_in.deadline = ticket_time + timeout_offset - 32'd1;
-
   always_ff @(posedge clk) begin
-    if (accept) begin
-      id[tail]       <= ticket_in.id;
-      deadline[tail] <= ticket_in.deadline;
-    end
-    if (link) begin
-      id_next[match_slot] <= tail;
-    end
     if (done_take) begin
       resp[done_slot] <= done.resp;
     end
@@ -436,33 +380,13 @@ module lrc_tag_write
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live      <= '0;
-      waiting   <= '0;
-      id_tail   <= '0;
-      has_next  <= '0;
       done_seen <= '0;
       parked    <= '0;
       has_tag   <= '0;
       discard   <= '0;
-      expired   <= '0;
       reported  <= '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        older[s] <= '0;
-      end
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        expired[s] <= live[s] && !answer_mask[s] && $signed(now - deadline[s]) >= 0;
-      end
       reported <= reported | report_mask;
-
-      // answer
-      if (answer) begin
-        live[answer_slot]    <= 1'b0;
-        id_tail[answer_slot] <= 1'b0;
-        if (has_next[answer_slot]) begin
-          waiting[next_slot] <= 1'b0;
-        end
-      end
 
       // W done and tag
       if (done_take) begin
@@ -475,25 +399,12 @@ module lrc_tag_write
       end
 
       // accept
-      if (link) begin
-        id_tail[match_slot]  <= 1'b0;
-        has_next[match_slot] <= 1'b1;
-      end
       if (accept) begin
-        live[tail]      <= 1'b1;
-        waiting[tail]   <= link;
-        id_tail[tail]   <= 1'b1;
-        has_next[tail]  <= 1'b0;
         done_seen[tail] <= 1'b0;
         parked[tail]    <= 1'b0;
         has_tag[tail]   <= 1'b0;
         discard[tail]   <= 1'b0;
-        expired[tail]   <= 1'b0;
         reported[tail]  <= 1'b0;
-        older[tail]     <= live;
-        for (int s = 0; s < SLOTS; s++) begin
-          older[s][tail] <= 1'b0;
-        end
       end
     end
   end
@@ -513,14 +424,11 @@ module lrc_tag_write
   // a write finishes its W only after its ticket
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> order_valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !live[tail]);
-
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match) && $onehot0(first));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(first));
 
   // the answer keeps AW order within its ID and is reported first when late
   assert property (@(posedge clk) disable iff (!rst_n)
-      answer |-> live[answer_slot] && !waiting[answer_slot] &&
-      (!expired[answer_slot] || reported[answer_slot]));
+      answer |-> head[answer_slot] && (!expired[answer_slot] || reported[answer_slot]));
 
   assert property (@(posedge clk) disable iff (!rst_n) consume_valid |-> tag_complete);
 

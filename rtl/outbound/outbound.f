@@ -4,6 +4,7 @@ lrc_axi_out_read.sv
 lrc_axi_out_write.sv
 lrc_axi_out_park.sv
 lrc_axi_out.sv
+lrc_id_order.sv
 lrc_tag_table.sv
 lrc_tag_order.sv
 lrc_tag_read.sv
