@@ -265,7 +265,7 @@ collected (KI-28).
    * - ``dr15_aw_deadline_head_moving``
      - Posted credits returned one TLP per 700 cycles and a 4 KB write behind
        the full W path: every write answered within its AW plus timeout plus
-       64, containment, release and traffic (expected failure, KI-24)
+       64, containment, release and traffic
      - ``cp_aw_deadline``
      - DR-15
    * - ``dr16_late_completion_after_timeout``
@@ -458,8 +458,7 @@ Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
 expected failure with the same reason. No top-level or unit test is marked as
 an expected failure at the time of writing, except
-``test_copy_for_reused_tag`` in ``dv/unit/outbound`` (KI-11) and
-``dr15_aw_deadline_head_moving`` in ``dv/top`` (KI-24).
+``test_copy_for_reused_tag`` in ``dv/unit/outbound`` (KI-11).
 
 .. list-table::
    :header-rows: 1
@@ -567,13 +566,14 @@ an expected failure at the time of writing, except
      - Containment is the recovery for that case. At the default severity it
        follows at once.
    * - KI-24
-     - A posted write blocked behind the full W path is answered SLVERR
-       through containment up to 43 cycles past the timeout plus 64 (a 4 KB
-       write at a timeout of 3,000 cycles was answered after 3,107,
-       ``dr15_aw_deadline_head_moving``, expected failure).
-     - The write deadline is set at the timeout itself and leaves no time for
-       the trigger latency and the W beats that the drain must take. Reads
-       already time out early by their own length. Not fixed.
+     - A write deadline counts the W beats of its own burst only. An AW held
+       in the decode registers of ``lrc_axi_out`` behind a stalled burst has
+       no ticket yet, and the drain takes the rest of the stalled burst
+       first, so a long burst accepted just after a short stalled one can be
+       answered after the timeout plus 64 cycles.
+     - Found by reasoning from the deadline budget, not by a test. Sending
+       the write ticket from the AW register, with the W beats still owed
+       ahead of it in its budget, would close it.
    * - KI-25
      - Line and branch coverage also count evaluations of combinational
        blocks before reset, from the random initial state.
@@ -588,14 +588,6 @@ an expected failure at the time of writing, except
      - k-induction and PDR did not close within 5 minutes for those two. The
        Verilator runs of the same properties and the unit tests cover the
        rest.
-   * - KI-27
-     - A parked I/O or configuration write that cannot get a non-posted tag
-       (all eight quarantined after timeouts) is reported at its deadline but
-       answered only once it gets a tag or the drain discards it, so its B
-       can come later than the timeout plus 64 cycles.
-     - A write is not answered before its TLP has a tag, so that it never
-       reaches the device after its SLVERR. The quarantine limit or the
-       timeout storm starts the drain.
    * - KI-28
      - The cover points of the link and random tests are logged or checked by
        those tests but not collected. ``make coverage`` lists them as not

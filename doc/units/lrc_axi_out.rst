@@ -65,9 +65,9 @@ Ports
    * - ``read_ticket_valid``, ``read_ticket_ready``, ``read_ticket``
      - out/in
      - one ``read_ticket_t`` per AR, in AR order
-   * - ``write_ticket_valid``, ``write_ticket_ready``, ``write_ticket_id``, ``write_ticket_time``
+   * - ``write_ticket_valid``, ``write_ticket_ready``, ``write_ticket_id``, ``write_ticket_time``, ``write_ticket_beats``
      - out/in
-     - one ticket per AW, in AW order, with the cycle of its handshake
+     - one ticket per AW, in AW order, with the cycle of its handshake and its beat count
    * - ``write_done_valid``, ``write_done_ready``, ``write_done``
      - out/in
      - one ``write_done_t`` per AW once its W data is consumed
@@ -77,6 +77,9 @@ Ports
    * - ``read_abandon``
      - in
      - the answer side gave up waiting for the pieces of the current read
+   * - ``park_expire``
+     - in
+     - the park head passed its deadline without a tag and leaves without one
    * - ``outbound_busy``
      - out
      - some request is inside the unit and has no ticket or done yet
@@ -179,6 +182,13 @@ I/O and configuration writes are parked with their one DW in a FIFO of
 writes behind them go on. The park head takes a tag from the non-posted pool and
 leaves on the NP interface. Its B follows its completion, and only later writes
 of the same ID wait for it.
+
+The park head leaves without a tag and without a TLP in two cases: in drain,
+and when lrc_tag_tracker raises ``park_expire`` because the head reached its
+write deadline with no tag. Both take the park head with ``wr_take_discard``
+set, and lrc_tag_tracker answers the write with SLVERR. A head that has its tag
+but still waits for ``np_ready`` is already in the TLP register and is not
+affected.
 
 NP arbiter and re-issue
 -----------------------

@@ -12,9 +12,10 @@ Source files are listed in ``rtl/outbound/outbound.f``:
 
 - ``lrc_tag_tracker.sv``: time base, deadline offset, AXI response and status.
 - ``lrc_tag_table.sv``: tag pools, completion checks, releases, quarantine, ring accounting.
-- ``lrc_tag_order.sv``: read ticket slots, per-ID lists, tag lists, oldest-ready pick.
+- ``lrc_tag_order.sv``: read ticket slots, tag lists, oldest-ready pick.
 - ``lrc_tag_read.sv``: beat planner, ring reads, R output.
-- ``lrc_tag_write.sv``: write ticket slots, per-ID lists, early and completion B, write deadlines.
+- ``lrc_tag_write.sv``: write ticket slots, early and completion B, write deadlines, park deadline.
+- ``lrc_id_order.sv``: free slots, per-ID lists, deadlines and age rows, shared by the read and write slots.
 
 Ports
 -----
@@ -149,23 +150,41 @@ been retried fewer than ``crs_retry_count`` times is not recorded. The tag goes
 back to not sent and lrc_axi_out sends the stored request again with the same
 tag. After the last retry the CRS ends the tag like UR.
 
+Order lists
+-----------
+
+Read and write tickets keep their order in one instance each of
+``lrc_id_order``. A ticket takes a slot from a free queue, which every slot
+enters once after reset (one per cycle, from the second cycle) and again when
+its ticket leaves. Per slot it holds:
+
+- the AXI ID and the deadline. The deadline is the acceptance time plus a
+  budget that the caller gives with the ticket. It is added in the cycle after
+  acceptance, so each stage holds one 32-bit add, and the slot cannot expire
+  before its deadline is written,
+- the link to the next ticket of the same ID, and a waiting flag while an older
+  ticket of that ID is live. A new ticket finds the tail of its ID by comparing
+  its ID with every live tail, and at most one matches. A tail that leaves in
+  the cycle the new ticket arrives no longer holds it back,
+- an age row, with one bit for every slot that was live when it was accepted.
+
+The oldest of a set of candidates is the one with no other candidate in its
+age row. The module finds it combinationally for each candidate set of its
+user, which registers around it. It also gives the successor of the slot that
+leaves, so the write side can offer it in the next cycle.
+
 Read answers
 ------------
 
-Each read ticket takes one of 64 slots from a free queue and keeps it until
-its last beat is planned. After reset the slots enter the free queue one per
-cycle. The slot holds the ticket, its deadline and:
+Each read ticket takes one of 64 slots and keeps it until its last beat is
+planned. Besides its order list entry, the slot holds the ticket and:
 
-- the link to the next ticket of the same ID, and a waiting flag while an
-  older ticket of that ID is live. A new ticket finds the tail of its ID by
-  comparing its ID with every live tail, and at most one matches,
 - the pieces taken for it, real and phantom, and the first tag. The tags of
   one ticket are chained through a next-tag entry per tag, written when the
   next piece is taken. Pieces arrive in AR order, and all pieces of a ticket
   are taken before the next ticket, so they always belong to the latest one,
 - the number of its tags not yet complete, counted down by the table when a
-  release completes one of them,
-- an age row, with one bit for every slot that was live when it was accepted.
+  release completes one of them.
 
 A ticket is ready when every piece is taken and its tags are complete, when
 it has expired, when ``drain`` is set, or when it needs no tags. Every slot
@@ -230,16 +249,12 @@ it reads no ring lines.
 Write answers
 -------------
 
-Each write ticket takes one of 32 slots from a free queue and keeps it until
-its B is loaded. After reset the slots enter the free queue one per cycle. The
-slot holds the ID, the deadline and:
+Each write ticket takes one of 32 slots and keeps it until its B is loaded.
+Besides its order list entry, the slot holds:
 
-- the link to the next write of the same ID, and a waiting flag while an older
-  write of that ID is live, found by the same tail compare as for reads,
 - the done event, with its response and whether the write is parked,
-- for a parked write, its tag, or a discard mark when it left the park in
-  drain without one,
-- an age row, with one bit for every slot that was live when it was accepted.
+- for a parked write, its tag, or a discard mark when it left the park without
+  one (in drain or at its deadline).
 
 Done events arrive in AW order, so the slot numbers wait for them in a queue.
 Parked writes take their tags in AW order among themselves, but a write can
@@ -258,7 +273,7 @@ by the release that completes the tag and cleared when the tag is taken.
    * - posted, dropped or refused
      - its done event has arrived
      - the response of the done event
-   * - parked, discarded in drain
+   * - parked, discarded in drain or at its deadline
      - done and paired
      - SLVERR
    * - parked
@@ -279,16 +294,54 @@ of its own ID.
 Timeouts
 --------
 
-Every ticket carries its acceptance cycle. A read must begin its answer by
+Every ticket carries its acceptance cycle, and both kinds expire early by
+their own length. A read expires at
 
-  acceptance + timeout + 64 - beats - 24 - 8
+  acceptance + timeout + 64 - 24 - 8 - beats
 
-and a write by acceptance + timeout + 64 - 1 - 24. The margin of 24 covers the
-acceptance and answer pipelines twice, and the read loses 8 more cycles for the
-pick. An expired read is ready, and ready reads are served oldest first. AR
-acceptance is paced, so each request's last beat leaves within the timeout plus
-64 cycles of its acceptance while RREADY and BREADY stay high. Every write slot
-compares its deadline with the time base each cycle as well.
+and a write of AWLEN + 1 beats at
+
+  acceptance + timeout + 64 - 24 - 16 - 2 x beats.
+
+The margin of 24 covers the acceptance and answer pipelines twice. The read
+loses 8 more cycles for the pick and one cycle per R beat. An expired read is
+ready, and ready reads are served oldest first. AR acceptance is paced, so each
+request's last beat leaves within the timeout plus 64 cycles of its acceptance
+while RREADY and BREADY stay high.
+
+A write that expires before its W data could leave is answered by the drain,
+so its deadline leaves room for containment and for the W beats the drain must
+still take. The budget from the deadline to B is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - step
+     - cycles
+   * - expiry flag and report (``write_stalled``), and the done event through
+       the fill buffer, emitter, pick and B register
+     - 24
+   * - containment in lrc_err
+     - 16
+   * - drain of the remaining W beats
+     - 2 per beat
+
+``test_write_deadline_budget`` (timeout 1,500) measured ``write_stalled`` one
+cycle after the deadline and, with the drain raised 16 cycles later, B after a
+further 6 cycles for one beat, 17 for 16 full beats, 77 for 64 full beats and
+317 for 256 narrow beats, so the drain takes about 1.25 cycles per beat.
+
+The longest burst the bridge accepts is 256 beats (for example 16-byte beats
+over 4 KB), so such a write expires 488 cycles before the timeout. A 4 KB
+write of full beats expires 104 cycles before the timeout, and a one-beat write
+22 cycles after it. A one-beat read expires 31 cycles after the timeout and a
+256-beat read 224 cycles before it.
+
+Only the write that holds the W path has a ticket. Up to two later AWs wait in
+the decode registers of lrc_axi_out without one, and the drain takes their W
+beats after those of the stalled write. Their own length is therefore not in
+the deadline that starts the drain (see Decisions and limits).
 
 An expired write is reported before it is answered. One expired slot is
 reported per cycle, lowest slot number first, and it can be answered from the
@@ -317,11 +370,15 @@ compare ``quarantine_count`` against its own limit.
 A write whose W data cannot leave (posted credits withheld) is reported at its
 deadline and answered with SLVERR once ``drain`` is set. Because its done event
 has not come, the report also raises ``write_stalled``, which triggers
-containment in lrc_err. A parked write that
-gets no tag because every non-posted tag is quarantined is also reported at
-its deadline, and is answered once it gets a tag or leaves the park in drain.
-It is not answered before either, so its TLP cannot reach the device after its
-SLVERR.
+containment in lrc_err.
+
+A parked write that has no tag at its deadline (every non-posted tag is
+quarantined, or the NP interface is held) has not reached the link. It is
+reported, and ``park_expire`` sends it out of the park without a tag, so it is
+answered SLVERR a few cycles later and is never sent. The request is raised
+only for the oldest parked write that is done, has not been paired and has no
+tag take in flight, so the park head is that write when the request arrives.
+A parked write that already has its tag times out with its tag as above.
 
 Drain and link reset
 --------------------
@@ -372,6 +429,14 @@ Decisions and limits
   can leave in either order.
 - The answered write's successor link, decoded and compared against the age
   rows, is the longest path of the B pick.
+- A write deadline counts only the W beats of its own burst. An AW that waits
+  in the decode registers of lrc_axi_out behind a stalled burst has no ticket
+  yet, and the drain takes the rest of the stalled burst before its beats. If
+  it is much longer than the stalled burst and was accepted soon after it, its
+  B can come later than the timeout plus 64 cycles. This follows from the
+  budget above and is not covered by a test. Sending the ticket from the AW
+  register, with the W beats still owed ahead of it added to its budget,
+  would close it.
 - A beat whose DWs span two ring lines takes two cycles, so R runs at half rate
   for data whose ring position is not aligned with its address.
 - Up to 64 read tickets and 32 write tickets are outstanding. lrc_axi_out then
@@ -434,6 +499,10 @@ Python model of the rules above.
      - configuration and I/O writes to a dead device are answered SLVERR and reported once each
    * - ``test_deadline_reports_together``
      - reads and non-posted writes on 16 IDs expire within a few cycles of each other, one report each
+   * - ``test_write_deadline_budget``
+     - writes of 1, 16 and 64 full beats, 256 16-byte beats and 256 one-byte beats stalled by withheld posted credits, each with a one-beat write queued behind it. ``write_stalled`` comes within 4 cycles of the deadline above, the drain is raised 16 cycles later, and both B are SLVERR within the timeout plus 64
+   * - ``test_parked_write_expires``
+     - every non-posted tag quarantined, four parked configuration and I/O writes on two IDs answered SLVERR within the timeout plus 64 and reported once each, none of them sent, posted writes on other IDs not held back, and a configuration write OKAY once the late completions end the quarantine
    * - ``test_ten_bit_tags``
      - Tag[9:8] = 01b on the wire, an 8-bit tag is not matched
    * - ``test_replay_after_bad_verdict``

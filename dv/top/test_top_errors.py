@@ -2,12 +2,7 @@ import pytest
 
 from top_runner import run_top
 
-KNOWN = {
-    "dr15_aw_deadline_head_moving": "a 4 KB write blocked behind the full W path is answered SLVERR through "
-                                    "containment 3,107 cycles after AW at a timeout of 3,000, 43 cycles past "
-                                    "the bound, because the write deadline leaves no time for the W beats the "
-                                    "drain must take",
-}
+KNOWN = {}
 
 TESTS = [
     "reset_mid_traffic",

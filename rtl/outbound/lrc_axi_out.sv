@@ -52,6 +52,7 @@ module lrc_axi_out
     input  logic                              write_ticket_ready,
     output axi_id_t                           write_ticket_id,
     output logic         [              31:0] write_ticket_time,
+    output logic         [               8:0] write_ticket_beats,
     output logic                              write_done_valid,
     input  logic                              write_done_ready,
     output write_done_t                       write_done,
@@ -60,6 +61,7 @@ module lrc_axi_out
     output logic                              reissue_ready,
     input  logic         [TAG_INDEX_BITS-1:0] reissue_tag,
     input  logic                              read_abandon,
+    input  logic                              park_expire,
     output logic                              outbound_busy
 );
 
@@ -150,6 +152,7 @@ module lrc_axi_out
       .ticket_ready (write_ticket_ready),
       .ticket_id    (write_ticket_id),
       .ticket_time  (write_ticket_time),
+      .ticket_beats (write_ticket_beats),
       .done_valid   (write_done_valid),
       .done_ready   (write_done_ready),
       .done         (write_done),
@@ -177,6 +180,7 @@ module lrc_axi_out
       .park_entry   (park_entry),
       .np_tag_valid (np_tag_valid && !read_wants_np),
       .np_tag       (np_tag),
+      .expire       (park_expire),
       .take_valid   (wr_take_valid),
       .take_discard (wr_take_discard),
       .take_info    (wr_take_info),

@@ -6,25 +6,26 @@ module lrc_axi_out_park
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
     localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input logic clk,
+    input logic rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Only the tag mode and drain are read.
-    input  settings_t                      settings,
-    input  drain_t                         drain,
+    input settings_t settings,
+    input drain_t drain,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                           park_push,
-    output logic                           park_in_ready,
-    input  parked_t                        park_entry,
-    input  logic                           np_tag_valid,
-    input  logic      [TAG_INDEX_BITS-1:0] np_tag,
-    output logic                           take_valid,
-    output logic                           take_discard,
-    output tag_info_t                      take_info,
-    output logic                           park_valid,
-    input  logic                           park_ready,
-    output tlp_beat_t                      park_tlp,
-    output logic                           busy
+    input logic park_push,
+    output logic park_in_ready,
+    input parked_t park_entry,
+    input logic np_tag_valid,
+    input logic [TAG_INDEX_BITS-1:0] np_tag,
+    input logic expire,  // the head passed its deadline without a tag
+    output logic take_valid,
+    output logic take_discard,
+    output tag_info_t take_info,
+    output logic park_valid,
+    input logic park_ready,
+    output tlp_beat_t park_tlp,
+    output logic busy
 );
 
   logic    park_out_valid;
@@ -53,10 +54,14 @@ module lrc_axi_out_park
   );
 
   // TAG AND TLP
-  // In drain a parked write leaves without a TLP and its tag take is marked discard.
-  assign take_discard = drain.drain;
-  assign take_valid   = park_out_valid && (drain.drain || (np_tag_valid && (!park_valid || park_ready)));
-  assign park_pop = take_valid;
+  // In drain, and at its deadline, a parked write leaves without a TLP and its
+  // tag take is marked discard.
+  logic leave;
+
+  assign leave        = drain.drain || expire;
+  assign take_discard = leave;
+  assign take_valid   = park_out_valid && (leave || (np_tag_valid && (!park_valid || park_ready)));
+  assign park_pop     = take_valid;
 
   always_comb begin
     take_info            = '0;
@@ -78,7 +83,7 @@ module lrc_axi_out_park
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       park_valid <= 1'b0;
-    end else if (take_valid && !drain.drain) begin
+    end else if (take_valid && !leave) begin
       park_valid <= 1'b1;
     end else if (park_ready) begin
       park_valid <= 1'b0;
@@ -86,7 +91,7 @@ module lrc_axi_out_park
   end
 
   always_ff @(posedge clk) begin
-    if (take_valid && !drain.drain) begin
+    if (take_valid && !leave) begin
       park_tlp            <= '0;
       park_tlp.hdr        <= park_head.hdr;
       park_tlp.hdr.tag    <= park_wire_tag;
@@ -108,6 +113,8 @@ module lrc_axi_out_park
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n) park_push |-> park_in_ready);
+
+  assert property (@(posedge clk) disable iff (!rst_n) expire |-> park_out_valid);
 `endif
 
 endmodule

@@ -21,6 +21,7 @@ module lrc_axi_out_write
     input  logic               ticket_ready,
     output axi_id_t            ticket_id,
     output logic        [31:0] ticket_time,
+    output logic        [ 8:0] ticket_beats,
     output logic               done_valid,
     input  logic               done_ready,
     output write_done_t        done,
@@ -240,6 +241,7 @@ module lrc_axi_out_write
   assign ticket_valid = dec_valid && (!cmd_valid || cmd_finish);
   assign ticket_id    = dec_id;
   assign ticket_time  = dec_time;
+  assign ticket_beats = {1'b0, dec_len} + 9'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -20,6 +20,7 @@ module lrc_tag_write
     output logic ticket_ready,
     input axi_id_t ticket_id,
     input logic [31:0] ticket_time,
+    input logic [8:0] ticket_beats,
     input logic done_valid,
     output logic done_ready,
     input write_done_t done,
@@ -27,6 +28,7 @@ module lrc_tag_write
     input logic np_valid,
     input logic np_discard,
     input logic [TAG_INDEX_BITS-1:0] np_tag,
+    output logic park_expire,  // the park head leaves without a tag
     // tag state
     input logic complete_valid,
     input logic [TAG_INDEX_BITS-1:0] complete_tag,
@@ -51,6 +53,9 @@ module lrc_tag_write
   localparam int unsigned NP_TAGS = CFG.np_write_tags;
   localparam int unsigned NP_BASE = CFG.num_tags - NP_TAGS;
   localparam int unsigned NP_INDEX_BITS = (NP_TAGS > 1) ? $clog2(NP_TAGS) : 1;
+
+  localparam int unsigned CONTAIN_CYCLES = 16;  // detection to drain, the most containment may take
+  localparam int unsigned DRAIN_BEAT_CYCLES = 2;  // drain budget per W beat still to take
 
   typedef logic [SLOT_BITS-1:0] slot_t;
   typedef logic [TAG_INDEX_BITS-1:0] tag_t;
@@ -91,7 +96,9 @@ module lrc_tag_write
 
   assign accept = ticket_valid && ticket_ready;
 
-  assign budget = timeout_offset - 32'd1;
+  // A stalled write is answered by the drain only after containment and its
+  // remaining W beats, so its deadline comes that much earlier.
+  assign budget = timeout_offset - 32'(DRAIN_BEAT_CYCLES * ticket_beats + CONTAIN_CYCLES);
 
   lrc_id_order #(
       .SLOTS(SLOTS),
@@ -211,6 +218,19 @@ module lrc_tag_write
       .count    ()
       // verilator lint_on PINCONNECTEMPTY
   );
+
+  // PARK DEADLINE
+  // A parked write still without a tag at its deadline has not reached the
+  // link, so it is sent out of the park without one and answered SLVERR. The
+  // request is registered, and it is raised only while no tag take is in
+  // flight, so the park head is still this write when it arrives.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_expire <= 1'b0;
+    end else begin
+      park_expire <= park_valid && !np_head_valid && !np_valid && expired[park_slot];
+    end
+  end
 
   // Completed NP tags. A tag can complete before its write is bound to a
   // slot, so completion is kept per tag and cleared when the tag is taken.
@@ -429,6 +449,10 @@ module lrc_tag_write
   // the answer keeps AW order within its ID and is reported first when late
   assert property (@(posedge clk) disable iff (!rst_n)
       answer |-> head[answer_slot] && (!expired[answer_slot] || reported[answer_slot]));
+
+  // the park answers an expiry with a discarded take in the same cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_expire |-> park_valid && !np_head_valid && np_valid && np_discard);
 
   assert property (@(posedge clk) disable iff (!rst_n) consume_valid |-> tag_complete);
 

@@ -160,7 +160,9 @@ module lrc_top
   logic                           [             TAG_INDEX_BITS-1:0] reissue_tag;
   logic                                                             outbound_busy;
   logic                           [                           31:0] write_ticket_time;
+  logic                           [                            8:0] write_ticket_beats;
   logic                                                             read_abandon;
+  logic                                                             park_expire;
   logic                           [                           31:0] tracker_now;
   logic                           [               TAG_INDEX_BITS:0] quarantine_count;
   logic                                                             write_stalled;
@@ -231,6 +233,7 @@ module lrc_top
       .write_ticket_ready(write_ticket_ready),
       .write_ticket_id   (write_ticket_id),
       .write_ticket_time (write_ticket_time),
+      .write_ticket_beats(write_ticket_beats),
       .write_done_valid  (write_done_valid),
       .write_done_ready  (write_done_ready),
       .write_done        (write_done),
@@ -239,6 +242,7 @@ module lrc_top
       .reissue_tag       (reissue_tag),
       .outbound_busy     (outbound_busy),
       .read_abandon      (read_abandon),
+      .park_expire       (park_expire),
       .now               (tracker_now)
   );
 
@@ -290,6 +294,7 @@ module lrc_top
       .write_ticket_ready (write_ticket_ready),
       .write_ticket_id    (write_ticket_id),
       .write_ticket_time  (write_ticket_time),
+      .write_ticket_beats (write_ticket_beats),
       .write_done_valid   (write_done_valid),
       .write_done_ready   (write_done_ready),
       .write_done         (write_done),
@@ -298,6 +303,7 @@ module lrc_top
       .reissue_tag        (reissue_tag),
       .outbound_busy      (outbound_busy),
       .read_abandon       (read_abandon),
+      .park_expire        (park_expire),
       .now                (tracker_now)
   );
 

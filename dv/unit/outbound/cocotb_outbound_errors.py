@@ -292,3 +292,136 @@ async def test_deadline_reports_together(dut):
     tb.check(tb.timeouts_seen == count, f"{tb.timeouts_seen} timeout reports for {count} expired requests")
     tb.check(coincide > 0, "no read report met a write report")
     tb.finish()
+
+
+async def contain_at_stall(tb, limit):
+    """Raise drain 16 cycles after the first stalled write is reported, as lrc_err may at the latest."""
+    dut = tb.dut
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        if int(dut.u_tag_tracker.write_stalled.value):
+            stalled = tb.cycle
+            break
+    else:
+        return None
+    await tb.cycles(16)
+    for queue in list(tb.expected_b.values()):
+        for write in queue:
+            write["resp"] = SLVERR
+    for write in tb.write_queue:
+        write["resp"] = SLVERR
+    tb.model.drain = True
+    tb.reference.clear()
+    dut.drain_drain.value = 1
+    return stalled
+
+
+async def leave_drain(tb):
+    dut = tb.dut
+    await tb.cycles(10)
+    tb.check(int(dut.outbound_answered.value) == 1, "outbound_answered low after drain")
+    dut.drain_link_reset.value = 1
+    await RisingEdge(dut.clk)
+    dut.drain_link_reset.value = 0
+    dut.drain_drain.value = 0
+    tb.model.drain = False
+    tb.p_ready_rate = 1.0
+    tb.tags_in_flight.clear()
+    tb.tx_queue.clear()
+    await tb.cycles(300)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_write_deadline_budget(dut):
+    """A write stalled behind withheld posted credits is answered by the drain within timeout + 64, whatever its length."""
+    timeout = 1500
+    tb = Tb(dut, seed=139, timeout=timeout)
+    await tb.start()
+    # beats, size: one beat, 4 KB in full beats, 4 KB in 16-byte beats, 256 one-byte beats
+    for case, (beats, size) in enumerate([(1, 6), (64, 6), (256, 4), (256, 0), (16, 6)]):
+        tb.p_ready_rate = 0.0
+        address = MEM32 + 0x70_0000 + 0x1000 * case
+        start = len(tb.b_log)
+        tb.write(address, tb.random_write_beats(address, beats, size, 1), 3)
+        # a one-beat write queued behind it on another ID
+        tb.write(address + 0x800, tb.random_write_beats(address + 0x800, 1, 6, 1), 4)
+        stalled = await contain_at_stall(tb, timeout + 200)
+        tb.check(stalled is not None, f"{beats} beats of size {size}: no stalled write reported")
+        await tb.drain_all(2 * timeout)
+        accepted = tb.b_log[start]["start"] if len(tb.b_log) > start else 0
+        if stalled is not None:
+            # the documented deadline is acceptance + timeout + 64 - 24 - 16 - 2 x beats
+            deadline = accepted + timeout + 64 - 24 - 16 - 2 * beats
+            tb.check(deadline <= stalled <= deadline + 4,
+                     f"{beats} beats of size {size}: reported {stalled - accepted} cycles after AW, "
+                     f"deadline {deadline - accepted}")
+        for b in tb.b_log[start:]:
+            tb.check(b["resp"] == SLVERR, f"{beats} beats of size {size}: B resp {b['resp']}")
+            tb.check(b["cycle"] - b["start"] <= timeout + 64,
+                     f"{beats} beats of size {size}: B after {b['cycle'] - b['start']} cycles")
+        dut._log.info("%d beats of size %d: stall reported after %d cycles, B after %s", beats, size,
+                      (stalled or 0) - accepted, [b["cycle"] - b["start"] for b in tb.b_log[start:]])
+        await leave_drain(tb)
+    tb.finish()
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_parked_write_expires(dut):
+    """With every non-posted tag quarantined, a parked write leaves the park at its deadline, unsent, with SLVERR."""
+    timeout = 1000
+    tb = Tb(dut, seed=137, timeout=timeout)
+    await tb.start()
+    tb.late_delay = 5 * timeout
+    tb.model.dead = True
+
+    # eight configuration writes time out and hold every non-posted tag
+    for k in range(8):
+        address = ecam(SECONDARY, 0, 0, 4 + k)
+        lane = (address % 64) // 4
+        tb.write(address, [(k << (32 * lane), 0xF << (4 * lane))], k % 2, 2)
+    await tb.drain_all(2 * timeout)
+    tb.check(int(dut.quarantine_count.value) == 8, f"{int(dut.quarantine_count.value)} of 8 tags quarantined")
+    sent = len(tb.np_log)
+    reports = tb.timeouts_seen
+    start = len(tb.b_log)
+
+    # parked writes with no tag to take, posted writes on other IDs around them
+    for k in range(4):
+        address = ecam(SECONDARY, 0, 0, 16 + k) if k % 2 == 0 else IO_BASE + 0x40 + 4 * k
+        lane = (address % 64) // 4
+        tb.write(address, [(0x77 << (32 * lane), 0xF << (4 * lane))], 2 + k % 2, 2)
+        for n in range(3):
+            posted = MEM32 + 0x62_0000 + 0x100 * (3 * k + n)
+            tb.write(posted, tb.random_write_beats(posted, 2, 6, 1), 4 + n)
+        await tb.cycles(40)
+    await tb.drain_all(2 * timeout)
+    answers = tb.b_log[start:]
+    parked = [b for b in answers if b["id"] in (2, 3)]
+    tb.check(len(parked) == 4, f"{len(parked)} of 4 parked writes answered")
+    tb.check(all(b["resp"] == SLVERR for b in parked), "parked write not SLVERR")
+    late = [b["cycle"] - b["start"] for b in answers if b["cycle"] - b["start"] > timeout + 64]
+    tb.check(not late, f"B later than timeout + 64: {late}")
+    posted_late = [b["cycle"] - b["start"] for b in answers if b["id"] >= 4 and b["cycle"] - b["start"] > 100]
+    tb.check(not posted_late, f"posted writes held behind the park: {posted_late}")
+    tb.check(tb.timeouts_seen == reports + 4, f"{tb.timeouts_seen - reports} reports for 4 expired parked writes")
+    tb.check(int(dut.quarantine_count.value) == 8, "quarantine ended before the late completions")
+    await tb.cycles(timeout)
+    tb.check(len(tb.np_log) == sent, "a parked write was sent after its deadline")
+    dut._log.info("parked writes answered after %s cycles", [b["cycle"] - b["start"] for b in parked])
+
+    # the late completions end the quarantine, then a configuration write completes
+    for _ in range(5 * timeout):
+        await RisingEdge(dut.clk)
+        if int(dut.quarantine_count.value) == 0:
+            break
+    tb.check(int(dut.quarantine_count.value) == 0, "quarantine not ended by the late completions")
+    tb.check(len(tb.np_log) == sent, "a parked write was sent after its deadline")
+    tb.late_delay = 0
+    tb.model.dead = False
+    address = ecam(SECONDARY, 0, 0, 30)
+    lane = (address % 64) // 4
+    tb.write(address, [(0x1234_5678 << (32 * lane), 0xF << (4 * lane))], 2, 2)
+    await tb.drain_all(2 * timeout)
+    tb.check(tb.b_log[-1]["resp"] == OKAY, "configuration write after the quarantine not OKAY")
+    tb.compare_memory()
+    tb.finish()

@@ -204,7 +204,9 @@ module tb_outbound
   logic                              write_ticket_ready;
   axi_id_t                           write_ticket_id;
   logic         [              31:0] write_ticket_time;
+  logic         [               8:0] write_ticket_beats;
   logic                              read_abandon;
+  logic                              park_expire;
   logic         [              31:0] now;
   logic                              write_done_valid;
   logic                              write_done_ready;
@@ -281,6 +283,7 @@ module tb_outbound
       .write_ticket_ready(write_ticket_ready),
       .write_ticket_id   (write_ticket_id),
       .write_ticket_time (write_ticket_time),
+      .write_ticket_beats(write_ticket_beats),
       .write_done_valid  (write_done_valid),
       .write_done_ready  (write_done_ready),
       .write_done        (write_done),
@@ -288,6 +291,7 @@ module tb_outbound
       .reissue_ready     (reissue_ready),
       .reissue_tag       (reissue_tag),
       .read_abandon      (read_abandon),
+      .park_expire       (park_expire),
       .outbound_busy     (outbound_busy)
   );
 
@@ -336,6 +340,7 @@ module tb_outbound
       .write_ticket_ready (write_ticket_ready),
       .write_ticket_id    (write_ticket_id),
       .write_ticket_time  (write_ticket_time),
+      .write_ticket_beats (write_ticket_beats),
       .write_done_valid   (write_done_valid),
       .write_done_ready   (write_done_ready),
       .write_done         (write_done),
@@ -343,6 +348,7 @@ module tb_outbound
       .reissue_ready      (reissue_ready),
       .reissue_tag        (reissue_tag),
       .read_abandon       (read_abandon),
+      .park_expire        (park_expire),
       .now                (now),
       .outbound_busy      (outbound_busy)
   );
