@@ -449,7 +449,8 @@ simulation-time watchdog. Surviving mutants are listed in
 ``scripts/mutant_equiv.py``, and mutants 8 and 17 are waived with their
 reasons. The other 27 are killed. Row 5 left the table when the line it
 named was rewritten, and row 31 was drawn with ``shuf`` in its place by
-``scripts/mutants.py replace``, from the same unit and class.
+``scripts/mutants.py replace``, from the same unit and class. Row 9 follows the write
+deadline add, which moved from ``lrc_tag_write.sv`` into ``lrc_id_order.sv``.
 
 Known issues
 ------------
