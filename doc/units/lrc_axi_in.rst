@@ -160,6 +160,12 @@ address bits 7:6. Slots are taken in ring order and handed back in ring order
 once marked done, either by lrc_tx_tl or by the completion stage for a dropped
 piece. A slot is therefore free only when every older slot is done too.
 
+The pieces wait in ``lrc_tx_queue``, which keeps the head in flops and the
+entries behind it in a register file with a registered read. A piece cut into
+an empty queue goes straight to the head. The head can be empty for up to two
+cycles after it leaves while its successor is read, which never delays a
+completion, because a piece waits far longer for its R beats.
+
 The read buffer has two single-port banks by line. The lrc_tx_tl read has
 priority, and RREADY is low in a cycle in which the R beat would need the bank
 being read.
@@ -248,7 +254,7 @@ Buffers
    * - read buffer
      - 32 KB, ``lrc_ram`` with SECDED, two banks of 256 lines
    * - piece queue
-     - 128 entries of 76 bits, flops
+     - 128 entries of 76 bits, head in flops, the rest in a ``lrc_regfile``
    * - R tracking queue
      - 128 entries of 9 bits, flops
    * - write jobs, ring lines
@@ -281,8 +287,7 @@ memory, and checks that ``manager_idle`` is never high while an MSI is offered.
 Known limits
 ------------
 
-- The piece queue (128 entries of 76 bits) is a flop FIFO above the 4,096-bit
-  size that the layout flow accepts as a flop array. The B header log is
-  exactly at that size.
+- The B header log (32 entries of 128 bits) is exactly at the 4,096-bit size
+  that the layout flow accepts as a flop array.
 - A Completer abort on a device read has no header logged.
 - Synthesis and timing have not been run for this unit.

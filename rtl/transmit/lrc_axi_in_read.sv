@@ -316,20 +316,22 @@ module lrc_axi_in_read
       .count    ()
   );
 
-  lrc_fifo #(
+  lrc_tx_queue #(
       .T    (dma_piece_t),
       .DEPTH(SLOTS)
   ) u_pieces (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (cut),
-      .in_ready (piece_ready),
-      .in_data  (piece_in),
-      .out_valid(piece_head_valid),
-      .out_ready(piece_pop),
-      .out_data (piece),
-      .count    ()
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .in_valid    (cut),
+      .in_ready    (piece_ready),
+      .in_data     (piece_in),
+      .out_valid   (piece_head_valid),
+      .out_ready   (piece_pop),
+      .out_data    (piece),
+      .follow_valid(),
+      .follow_data (),
+      .count       ()
   );
 
   // verilator lint_on PINCONNECTEMPTY

@@ -110,6 +110,11 @@ module lrc_tx_tl
   logic                            p_data_write;
   p_entry_t                        p_head;
   logic                            p_head_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // a follower is only qualified, never launched
+  p_entry_t                        p_follow;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                            p_follow_valid;
   logic                            p_pop;
   logic     [QUEUE_COUNT_BITS-1:0] p_queue_count;
 
@@ -129,20 +134,22 @@ module lrc_tx_tl
     end
   end
 
-  lrc_fifo #(
+  lrc_tx_queue #(
       .T    (p_entry_t),
       .DEPTH(DEPTH)
   ) u_p_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (p_push),
-      .in_ready (p_queue_ready),
-      .in_data  (p_in),
-      .out_valid(p_head_valid),
-      .out_ready(p_pop),
-      .out_data (p_head),
-      .count    (p_queue_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .in_valid    (p_push),
+      .in_ready    (p_queue_ready),
+      .in_data     (p_in),
+      .out_valid   (p_head_valid),
+      .out_ready   (p_pop),
+      .out_data    (p_head),
+      .follow_valid(p_follow_valid),
+      .follow_data (p_follow),
+      .count       (p_queue_count)
   );
 
   // posted payload
@@ -215,12 +222,18 @@ module lrc_tx_tl
   // ===========================================================================
   // NON-POSTED INPUT
   // ===========================================================================
-  np_entry_t np_in;
-  np_entry_t np_head;
-  logic      np_head_valid;
-  logic      np_queue_ready;
-  logic      np_push;
-  logic      np_pop;
+  np_entry_t                        np_in;
+  np_entry_t                        np_head;
+  logic                             np_head_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // a follower is only qualified, never launched
+  np_entry_t                        np_follow;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                             np_follow_valid;
+  logic      [QUEUE_COUNT_BITS-1:0] np_queue_count;
+  logic                             np_queue_ready;
+  logic                             np_push;
+  logic                             np_pop;
 
   assign np_ready = running && (flush || np_queue_ready);
   assign np_push = np_valid && np_ready && !flush;
@@ -229,35 +242,40 @@ module lrc_tx_tl
   assign np_in.stamp = p_enqueued;
   assign np_in.data = np_tlp.data[31:0];
 
-  // verilator lint_off PINCONNECTEMPTY
-  // the head alone decides eligibility, so the count is left open
-  lrc_fifo #(
+  lrc_tx_queue #(
       .T    (np_entry_t),
       .DEPTH(DEPTH)
   ) u_np_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (np_push),
-      .in_ready (np_queue_ready),
-      .in_data  (np_in),
-      .out_valid(np_head_valid),
-      .out_ready(np_pop),
-      .out_data (np_head),
-      .count    ()
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .in_valid    (np_push),
+      .in_ready    (np_queue_ready),
+      .in_data     (np_in),
+      .out_valid   (np_head_valid),
+      .out_ready   (np_pop),
+      .out_data    (np_head),
+      .follow_valid(np_follow_valid),
+      .follow_data (np_follow),
+      .count       (np_queue_count)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // ===========================================================================
   // COMPLETION INPUT
   // ===========================================================================
-  cpl_entry_t cpl_in;
-  cpl_entry_t cpl_head;
-  logic       cpl_head_valid;
-  logic       cpl_queue_ready;
-  logic       cpl_pop;
-  logic       take_dma;  // the DMA source has this cycle
-  logic       dma_turn;
+  cpl_entry_t                        cpl_in;
+  cpl_entry_t                        cpl_head;
+  logic                              cpl_head_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // a follower is only qualified, never launched
+  cpl_entry_t                        cpl_follow;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                              cpl_follow_valid;
+  logic       [QUEUE_COUNT_BITS-1:0] cpl_queue_count;
+  logic                              cpl_queue_ready;
+  logic                              cpl_pop;
+  logic                              take_dma;  // the DMA source has this cycle
+  logic                              dma_turn;
 
   assign take_dma = dma_cpl_valid && (!cpl_request_valid || dma_turn);
   assign dma_cpl_ready = running && (flush || (cpl_queue_ready && take_dma));
@@ -286,24 +304,23 @@ module lrc_tx_tl
     end
   end
 
-  // verilator lint_off PINCONNECTEMPTY
-  // the head alone decides eligibility, so the count is left open
-  lrc_fifo #(
+  lrc_tx_queue #(
       .T    (cpl_entry_t),
       .DEPTH(DEPTH)
   ) u_cpl_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid ((dma_cpl_valid || cpl_request_valid) && !flush),
-      .in_ready (cpl_queue_ready),
-      .in_data  (cpl_in),
-      .out_valid(cpl_head_valid),
-      .out_ready(cpl_pop),
-      .out_data (cpl_head),
-      .count    ()
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .in_valid    ((dma_cpl_valid || cpl_request_valid) && !flush),
+      .in_ready    (cpl_queue_ready),
+      .in_data     (cpl_in),
+      .out_valid   (cpl_head_valid),
+      .out_ready   (cpl_pop),
+      .out_data    (cpl_head),
+      .follow_valid(cpl_follow_valid),
+      .follow_data (cpl_follow),
+      .count       (cpl_queue_count)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // ===========================================================================
   // CREDITS
@@ -312,24 +329,27 @@ module lrc_tx_tl
   logic       [2:0][          7:0] hdr_consumed;
   logic       [2:0][         11:0] data_consumed;
   logic       [2:0][NEED_BITS-1:0] need;
-  logic       [2:0]                credit_ok;
+  logic       [2:0][NEED_BITS-1:0] follow_need;
   logic       [2:0]                grant;
   logic                            grant_p;
   logic                            grant_np;
   logic                            grant_cpl;
 
-  assign need[FC_P]   = p_head.need;
-  assign need[FC_NP]  = np_head.need;
+  assign need[FC_P] = p_head.need;
+  assign need[FC_NP] = np_head.need;
   assign need[FC_CPL] = cpl_head.need;
+  assign follow_need[FC_P] = p_follow.need;
+  assign follow_need[FC_NP] = np_follow.need;
+  assign follow_need[FC_CPL] = cpl_follow.need;
 
-  always_comb begin
-    for (int c = 0; c < 3; c++) begin
-      credit_ok[c] = (limit[c].hdr_inf ||
-                      credit_fits({4'h0, limit[c].hdr}, {4'h0, hdr_consumed[c]}, 12'd1, 8)) &&
-          (need[c] == '0 || limit[c].data_inf ||
-           credit_fits(limit[c].data, data_consumed[c], 12'(need[c]), 12));
-    end
-  end
+  // One header and the data of one TLP fit the credits left
+  function automatic logic fits(input fc_credit_t class_limit, input logic [7:0] hdr_used,
+                                input logic [11:0] data_used,
+                                input logic [NEED_BITS-1:0] data_need);
+    return (class_limit.hdr_inf || credit_fits({4'h0, class_limit.hdr}, {4'h0, hdr_used}, 12'd1, 8))
+        && (data_need == '0 || class_limit.data_inf ||
+            credit_fits(class_limit.data, data_used, 12'(data_need), 12));
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,39 +375,92 @@ module lrc_tx_tl
   end
 
   // ===========================================================================
-  // ELIGIBILITY
+  // HEAD QUALIFICATION
   // ===========================================================================
-  logic       active;
-  logic       launch_ready;
-  logic       np_expired;
-  logic       np_cleared;  // the NP head has seen its posted writes leave
-  logic       cpl_cleared;
-  logic       np_ordered;
-  logic       cpl_ordered;
-  logic [2:0] eligible;
+  // Every head is qualified a cycle ahead, for the entry that will be the head
+  // in the next cycle. When a class is granted, its next head is checked
+  // against the credits that include the grant, so a stale check never lets
+  // the class through. A limit that rises meanwhile is seen a cycle later.
+  logic [2:0] head_valid;
+  logic [2:0] follow_valid;
+  logic [2:0] pop;
+  logic [2:0] head_stays;
+  logic [2:0] fit_stay;
+  logic [2:0] fit_follow;
+  logic [2:0] fit_after_grant;
+  logic [2:0] fit_next;
+  logic [2:0] next_valid;
+  logic [2:0] qualified;  // the head may be granted
 
-  assign active = dl_state == DL_ACTIVE && !flush;
-  assign np_expired = tag_expired[np_head.hdr.tag[TAG_INDEX_BITS-1:0]];
-  assign np_ordered = np_cleared || !behind_posted(np_head.stamp, p_dequeued, p_outstanding);
-  assign cpl_ordered = cpl_cleared || !behind_posted(
+  assign head_valid = {cpl_head_valid, np_head_valid, p_head_valid};
+  assign follow_valid = {cpl_follow_valid, np_follow_valid, p_follow_valid};
+  assign pop = {cpl_pop, np_pop, p_pop};
+
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      head_stays[c] = head_valid[c] && !pop[c];
+      next_valid[c] = head_stays[c] || follow_valid[c];
+      fit_stay[c] = fits(limit[c], hdr_consumed[c], data_consumed[c], need[c]);
+      fit_follow[c] = fits(limit[c], hdr_consumed[c], data_consumed[c], follow_need[c]);
+      fit_after_grant[c] =
+          fits(limit[c], hdr_consumed[c] + 8'd1, data_consumed[c] + 12'(need[c]), follow_need[c]);
+      fit_next[c] = head_stays[c] ? fit_stay[c] : grant[c] ? fit_after_grant[c] : fit_follow[c];
+    end
+  end
+
+  // Ordering: a head seen clear of its posted writes stays clear until it leaves
+  logic                      active;
+  logic                      launch_ready;
+  logic                      np_ordered;
+  logic                      cpl_ordered;
+  logic                      np_ordered_next;
+  logic                      cpl_ordered_next;
+  logic                      np_expired;
+  logic                      np_expired_next;
+  logic                      cpl_next_ro;
+  logic [TAG_INDEX_BITS-1:0] np_next_tag;
+  logic [               2:0] eligible;
+
+  assign np_ordered_next = head_stays[FC_NP] ? np_ordered || !behind_posted(
+      np_head.stamp, p_dequeued, p_outstanding
+  ) : !behind_posted(
+      np_follow.stamp, p_dequeued, p_outstanding
+  );
+  assign cpl_next_ro = head_stays[FC_CPL] ? cpl_head.hdr.ro : cpl_follow.hdr.ro;
+  assign cpl_ordered_next = (head_stays[FC_CPL] ? cpl_ordered || !behind_posted(
       cpl_head.stamp, p_dequeued, p_outstanding
-  ) || (cpl_head.hdr.ro && settings.relaxed_ordering_enable);
-
-  assign eligible[FC_P] = active && launch_ready && p_head_valid && credit_ok[FC_P];
-  assign eligible[FC_NP]  = active && launch_ready && np_head_valid && !np_expired && np_ordered &&
-                            credit_ok[FC_NP];
-  assign eligible[FC_CPL] = active && launch_ready && cpl_head_valid && cpl_ordered &&
-                            credit_ok[FC_CPL];
+  ) : !behind_posted(
+      cpl_follow.stamp, p_dequeued, p_outstanding
+  )) || (cpl_next_ro && settings.relaxed_ordering_enable);
+  assign np_next_tag = TAG_INDEX_BITS'(head_stays[FC_NP] ? np_head.hdr.tag : np_follow.hdr.tag);
+  assign np_expired_next = tag_expired[np_next_tag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      np_cleared  <= 1'b0;
-      cpl_cleared <= 1'b0;
+      qualified   <= '0;
+      np_ordered  <= 1'b0;
+      cpl_ordered <= 1'b0;
+      np_expired  <= 1'b0;
+    end else if (flush) begin
+      qualified   <= '0;
+      np_ordered  <= 1'b0;
+      cpl_ordered <= 1'b0;
+      np_expired  <= 1'b0;
     end else begin
-      np_cleared  <= np_head_valid && np_ordered && !np_pop && !flush;
-      cpl_cleared <= cpl_head_valid && cpl_ordered && !cpl_pop && !flush;
+      qualified[FC_P] <= next_valid[FC_P] && fit_next[FC_P];
+      qualified[FC_NP] <= next_valid[FC_NP] && fit_next[FC_NP] && np_ordered_next && !np_expired_next;
+      qualified[FC_CPL] <= next_valid[FC_CPL] && fit_next[FC_CPL] && cpl_ordered_next;
+      np_ordered <= next_valid[FC_NP] && np_ordered_next;
+      cpl_ordered <= next_valid[FC_CPL] && cpl_ordered_next;
+      np_expired <= next_valid[FC_NP] && np_expired_next;
     end
   end
+
+  // ===========================================================================
+  // ELIGIBILITY
+  // ===========================================================================
+  assign active   = dl_state == DL_ACTIVE && !flush;
+  assign eligible = {3{active && launch_ready}} & qualified;
 
   // ===========================================================================
   // ARBITRATION
@@ -417,7 +490,7 @@ module lrc_tx_tl
 
   // expired requests leave without a TLP
   logic np_cancel;
-  assign np_cancel = np_head_valid && np_expired && !flush;
+  assign np_cancel = np_expired && !flush;
   assign p_pop = grant[FC_P];
   assign np_pop = grant[FC_NP] || np_cancel;
   assign cpl_pop = grant[FC_CPL];
@@ -505,7 +578,7 @@ module lrc_tx_tl
 
   assign p_wait_limit = (settings.cpl_timeout_cycles == '0) ? DEFAULT_TIMEOUT_CYCLES :
                         settings.cpl_timeout_cycles;
-  assign p_waiting = active && p_head_valid && !credit_ok[FC_P];
+  assign p_waiting = active && p_head_valid && !qualified[FC_P];
   assign p_stuck = p_waiting && p_wait >= p_wait_limit && !p_wait_reported;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -542,24 +615,33 @@ module lrc_tx_tl
     end
   end
 
-  assign transmit_empty = !p_head_valid && !np_head_valid && !cpl_head_valid && issue_idle &&
-                          posted_empty;
+  assign transmit_empty = p_queue_count == '0 && np_queue_count == '0 && cpl_queue_count == '0 &&
+                          issue_idle && posted_empty;
 
   // ===========================================================================
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  // credits consumed never pass the limit
+  // credits consumed never pass the limit, checked on the live counters
   for (genvar c = 0; c < 3; c++) begin : g_credit_check
-    assert property (@(posedge clk) disable iff (!rst_n) grant[c] |-> credit_ok[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) grant[c] |-> fits(
+        limit[c], hdr_consumed[c], data_consumed[c], need[c]
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n) grant[c] |-> head_valid[c]);
   end
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
   assert property (@(posedge clk) disable iff (!rst_n) |grant |-> dl_state == DL_ACTIVE);
+  assert property (@(posedge clk) disable iff (!rst_n) np_cancel |-> np_head_valid && !grant_np);
   assert property (@(posedge clk) disable iff (!rst_n)
                    np_valid && np_ready && !flush |-> np_tlp.sop && np_tlp.eop);
   assert property (@(posedge clk) disable iff (!rst_n) grant[FC_NP] |-> !behind_posted(
       np_head.stamp, p_dequeued, p_outstanding
-  ) || np_cleared);
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant[FC_CPL] && !cpl_head.hdr.ro |->
+                   !behind_posted(
+      cpl_head.stamp, p_dequeued, p_outstanding
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) p_outstanding == STAMP_BITS'(p_queue_count));
 
   // a posted TLP brings exactly ceil(length / 16) payload beats

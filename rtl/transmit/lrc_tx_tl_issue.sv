@@ -36,8 +36,11 @@ module lrc_tx_tl_issue
     output err_report_t                         err
 );
 
-  localparam int unsigned OUT_DEPTH = 8;
+  // Five beats of about 720 bits stay below the size of a flop array that
+  // the layout flow accepts, and cover the three stages in flight.
+  localparam int unsigned OUT_DEPTH = 5;
   localparam int unsigned OUT_COUNT_BITS = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned ROOM_BITS = $clog2(OUT_DEPTH + RAM_READ_LATENCY + 2);
   localparam int unsigned STAGES = RAM_READ_LATENCY + 1;
 
   typedef struct packed {
@@ -112,7 +115,7 @@ module lrc_tx_tl_issue
     end
   end
 
-  assign room = out_count + in_flight < OUT_COUNT_BITS'(OUT_DEPTH);
+  assign room = ROOM_BITS'(out_count) + ROOM_BITS'(in_flight) < ROOM_BITS'(OUT_DEPTH);
   assign launch_ready = !busy && room && !flush;
   assign posted_available = POSTED_COUNT_BITS'(posted_read) < posted_lines_ready;
 

@@ -1,4 +1,5 @@
 lrc_transmit_pkg.sv
+lrc_tx_queue.sv
 lrc_tx_posted_data.sv
 lrc_tx_tl_issue.sv
 lrc_tx_tl.sv

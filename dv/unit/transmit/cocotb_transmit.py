@@ -63,7 +63,8 @@ async def cpu_traffic_and_round_robin(dut):
         env.np.queue.append(Tlp(cpu_read(index), b"", "np"))
         env.cpl.queue.append(Tlp(ur_completion(index), b"", "cpl"))
     total = 180
-    await env.wait(lambda: len(env.sink.tlps) == total, 6000, "CPU traffic")
+    # np_sent follows the first beat of its TLP by a cycle
+    await env.wait(lambda: len(env.sink.tlps) == total and len(env.sink.np_sent) == 60, 6000, "CPU traffic")
     check_stream(env.p.accepted, env.sink.tlps, "p")
     check_stream(env.np.accepted, env.sink.tlps, "np")
     check_stream(env.cpl.accepted, env.sink.tlps, "cpl")
