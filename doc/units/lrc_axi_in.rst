@@ -284,10 +284,44 @@ compares each logged header with the testbench's own encoding of the MWr.
 drain starts and one offered during the drain, checks their data in host
 memory, and checks that ``manager_idle`` is never high while an MSI is offered.
 
+Synthesis
+---------
+
+We synthesized the unit alone with the flow step and timing script that
+``make synth`` runs, with the project config and SDC and with the flop array
+limit at 4,096 bits (``SYNTH_MEMORY_MAX_BITS=4096``). The run used the speed
+script and took 32 minutes on a loaded machine. The largest flop array is the
+B header log of 4,096 bits. Slack is in picoseconds at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Area (µm²)
+     - WNS
+     - TNS
+     - Failing endpoints
+     - Register WNS
+   * - 81,017
+     - 23,844.2
+     - -308.3
+     - -1,531.4
+     - 11
+     - 663.2
+
+Every failing path runs from a unit input to a unit output (``drain`` to
+``write_ready``, ``read_ready``, AXI requests and ring reads, the MSI request
+to ``manager_idle``), so the result is ``ports only``. The worst register path
+(19 levels) is the DW address of the read splitter. Paths to and from the two
+``fakeregfile_128x64`` macros of the piece queue were timed separately with
+OpenSTA, because the timing script does not count register file macros as
+storage. The worst of them has 970.6 ps of slack.
+
 Known limits
 ------------
 
 - The B header log (32 entries of 128 bits) is exactly at the 4,096-bit size
   that the layout flow accepts as a flop array.
 - A Completer abort on a device read has no header logged.
-- Synthesis and timing have not been run for this unit.
+- The synthesis figures above are of one unit run before layout. ``make synth``
+  has not been run for the whole design with these sources.

@@ -13,6 +13,7 @@ Source files are listed in ``rtl/transmit/transmit.f``:
 
 - ``lrc_tx_tl.sv``: queues, ordering stamps, credits, arbitration, progress timer.
 - ``lrc_tx_tl_issue.sv``: beat issue, payload reads, realignment, output queue.
+- ``lrc_tx_queue.sv``: class queue with the head in flops and the rest in ``lrc_regfile``, also used by lrc_axi_in.
 - ``lrc_tx_posted_data.sv``: the 4 KB posted payload FIFO (two ``lrc_ram`` banks).
 - ``lrc_transmit_pkg.sv``: types shared with lrc_axi_in.
 
@@ -87,10 +88,16 @@ Ports
 Queues
 ------
 
-Each class has a flop queue of ``CFG.tx_hdr_depth`` (32) entries. A posted
-TLP enters its queue with its last beat, after its payload lines have been
-written to the payload FIFO, so a TLP can never start before its data is
-stored. The payload FIFO holds ``CFG.tx_p_data_bytes`` (4 KB), one 64-byte line
+Each class has a queue of ``CFG.tx_hdr_depth`` (32) entries. The head of a
+queue is a register, and the entries behind it are kept in a ``lrc_regfile``
+(``fakeregfile_32x46`` macros in the default configuration) with a registered
+read. The register file output holds the next entry, so the head can leave
+every cycle. A TLP that enters an empty queue is written straight into the
+head register, so the register file read never adds a cycle to it.
+
+A posted TLP enters its queue with its last beat, after its payload lines
+have been written to the payload FIFO, so a TLP can never start before its
+data is stored. The payload FIFO holds ``CFG.tx_p_data_bytes`` (4 KB), one 64-byte line
 per input beat, in two single-port banks by line. The writer waits for the
 cycle in which the reader uses its bank. Both requests come from flops, so
 ``p_ready`` has no path from any input.
@@ -131,20 +138,39 @@ counters. A head fits when its class is infinite or when
 ``(limit - (consumed + need)) mod 2^n <= 2^(n-1)``, with a header need of 1
 and a data need of ``ceil(length / 4)`` for TLPs with data. Header and data
 infinity are honoured separately. Credits are charged when the arbiter picks
-the TLP, and the limit is registered, so a returned credit is seen one cycle
-later.
+the TLP. The limit is registered and the fit is registered again with the head
+qualification below, so a returned credit is seen two cycles later.
+
+Head qualification
+------------------
+
+Credit fit, ordering and tag expiry are computed for the entry that will be
+the head in the next cycle and stored in one register per class. That entry is
+the current head when it stays, or otherwise the entry behind it (the register
+file output, or the input TLP when the queue is empty). When a class is
+granted, the fit of its next head is computed against the consumed counts
+that include the grant, so the head that follows is never let through on a
+stale check, and two heads of the same class can leave in consecutive cycles.
+A limit that rises in the same cycle is used one cycle later, which can only
+delay a TLP.
+
+The qualification reads ``tag_expired`` and the posted counters a cycle
+before the grant. Ordering can only become clear over time, so a stale value
+only delays an entry. A tag that expires in the cycle before its request is
+granted is sent anyway, and lrc_tag_tracker quarantines a tag that is sent
+after its timeout.
 
 Arbitration
 -----------
 
-A head is eligible when DL is active, the issue stage is free, its credits fit
-and its stamp allows it. The arbiter alternates between CPU requests and
+A head is eligible when DL is active, the issue stage is free and its class
+is qualified. The arbiter alternates between CPU requests and
 completions owed to devices, and within CPU requests between P and NP. A class
 that is out of credit or held by its stamp is simply not eligible, so it never
 blocks another class. At most one TLP is picked per cycle.
 
-A request whose tag is flagged in ``tag_expired`` while it is the NP head is
-dropped without credits and reported on ``np_cancel``. This happens even when
+A request whose tag was flagged in ``tag_expired`` when it was qualified as
+the NP head is dropped without credits and reported on ``np_cancel``. This happens even when
 DL is not active.
 
 Beat issue and latency
@@ -152,16 +178,18 @@ Beat issue and latency
 
 The issue stage turns the picked TLP into one descriptor per cycle. A
 descriptor that reads a RAM line goes through a register stage, the RAM read
-and two cycles of RAM latency before the beat is formed and put into an
-eight-entry output queue. A descriptor is issued only when the output queue has
+and two cycles of RAM latency before the beat is formed and put into a
+five-entry output queue. Five beats of about 720 bits stay below the 4,096-bit
+limit for a flop array and still cover the three stages in flight. A descriptor is issued only when the output queue has
 room for every beat in flight, so the RAM pipeline never stalls.
 
 When the pipeline is empty, a header-only descriptor and a posted descriptor
 whose line is in the flop copy skip it and go straight into the output queue,
 so a beat never passes one still in the pipeline. The flop copy is read by a
 four-way mux with the registered FIFO read pointer as select, so the skip adds
-only a two-way data mux after the arbiter. By construction the pick cycle still
-holds one 12-bit credit compare plus muxing. It has not been timed.
+only a two-way data mux after the arbiter. The pick cycle starts from the
+qualification registers, so it holds the arbiter, the launch mux and the beat
+formation, with no credit or stamp arithmetic.
 
 A DMA completion that starts inside a line reads one line ahead and shifts the
 pair into place, so its first descriptor produces no beat and it may end with a
@@ -249,6 +277,50 @@ TLP), reset under traffic, both ECC paths and the rates and latencies above.
 ``posted_write_latency`` checks the 2-cycle budget for writes of one, three and
 four payload beats and their data. ``posted_data_ecc`` checks that a line
 written with an injected error is read from the RAM and nullifies its TLP.
+``credit_exact_back_to_back`` sends one-beat writes of one class in
+consecutive cycles against a data limit that stops the third, so a stale
+qualification would be seen. Every grant is also checked by an assertion
+against the live consumed counts.
+
+``test_tx_queue`` runs ``lrc_tx_queue`` alone against a list model with random
+input, output and flush, in flops (16 bits by 4), in one row of 32-deep
+register files (140 bits by 32) and in the 128-deep register files of the
+piece queue (76 bits by 128). It checks the count, the head, the follower and
+that the head is never empty for more than two cycles while entries wait.
+
+Synthesis
+---------
+
+We synthesized the unit alone with the flow step and timing script that
+``make synth`` runs, with the project config and SDC and with the flop array
+limit at 4,096 bits (``SYNTH_MEMORY_MAX_BITS=4096``). The run used the speed
+script and took 23 minutes on a loaded machine. The largest flop array is the
+output queue of 3,585 bits. Slack is in picoseconds at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Area (µm²)
+     - WNS
+     - TNS
+     - Failing endpoints
+     - Register WNS
+   * - 70,115
+     - 17,235.2
+     - -336.8
+     - -855,456.0
+     - 3,639
+     - 548.8
+
+Every failing path runs from a unit input to a unit output (``drain`` to the
+readies and ``tlp_valid``, ``cpl_request_valid`` to ``dma_cpl_ready``), so the
+result is ``ports only``. The worst register path (22 levels) ends at the
+posted dequeue counter. The timing script counts SRAM macros as storage but
+not register file macros, so we timed the paths to and from the 17
+``fakeregfile_32x46`` macros separately with OpenSTA. The worst starts at the
+NP register file output and ends at the NP qualification register with
+689.8 ps of slack.
 
 Known limits
 ------------
@@ -256,9 +328,8 @@ Known limits
 - DMA read completions take 5 cycles from ``dma_cpl`` to lrc_dl_tx, against
   the 2-cycle budget that header-only TLPs and posted writes meet. The
   specification sets no latency target for completions.
-- The three class queues are flop FIFOs of 32 entries of about 210 to 260
-  bits each, above the 4,096-bit size that the layout flow accepts as a flop
-  array.
-- Synthesis and timing have not been run for this unit. The longest path is
-  expected from a queue head through the credit check and arbiter into the
-  output queue of a header-only TLP.
+- A head that leaves while exactly one entry waits behind it, written to the
+  register file in the cycle before, leaves the head register empty for up to
+  two cycles while that entry is read.
+- The synthesis figures above are of one unit run before layout. ``make synth``
+  has not been run for the whole design with these sources.

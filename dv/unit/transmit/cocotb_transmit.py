@@ -170,6 +170,27 @@ async def credit_gating(dut):
 
 
 @cocotb.test()
+async def credit_exact_back_to_back(dut):
+    """One-beat writes of one class granted in consecutive cycles stop exactly at the data limit."""
+    from unit.transmit.transmit_env import Tlp
+    env = Env(dut, seed=14)
+    env.limits = {"p": [0, 10], "np": [0, 0], "cpl": [0, 0]}
+    env.infinite = 0x01
+    await env.start()
+    # four credits a write, so two fit and the third must wait
+    for index in range(6):
+        env.p.queue.append(Tlp(env.posted_write(0x6000 + 64 * index, 16), env.rng.randbytes(64), "p"))
+    await env.cycles(60)
+    assert len(env.sink.tlps) == 2, len(env.sink.tlps)
+    env.limits["p"] = [0, 22]
+    await env.cycles(60)
+    assert len(env.sink.tlps) == 5, len(env.sink.tlps)
+    env.limits["p"] = [0, 26]
+    await env.wait(lambda: len(env.sink.tlps) == 6, 200, "last write")
+    check_stream(env.p.accepted, env.sink.tlps, "p")
+
+
+@cocotb.test()
 async def ordering_stamps(dut):
     """NP and Cpl wait for earlier P; RO lets a completion pass, IDO does not."""
     from unit.transmit.transmit_env import Tlp
