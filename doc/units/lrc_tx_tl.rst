@@ -151,8 +151,6 @@ file output, or the input TLP when the queue is empty). When a class is
 granted, the fit of its next head is computed against the consumed counts
 that include the grant, so the head that follows is never let through on a
 stale check, and two heads of the same class can leave in consecutive cycles.
-A limit that rises in the same cycle is used one cycle later, which can only
-delay a TLP.
 
 The qualification reads ``tag_expired`` and the posted counters a cycle
 before the grant. Ordering can only become clear over time, so a stale value
@@ -164,14 +162,14 @@ Arbitration
 -----------
 
 A head is eligible when DL is active, the issue stage is free and its class
-is qualified. The arbiter alternates between CPU requests and
-completions owed to devices, and within CPU requests between P and NP. A class
-that is out of credit or held by its stamp is simply not eligible, so it never
-blocks another class. At most one TLP is picked per cycle.
+is qualified. The arbiter alternates between CPU requests and completions
+owed to devices, and within CPU requests between P and NP. A class that is out
+of credit or held by its stamp is simply not eligible, so it never blocks
+another class. At most one TLP is picked per cycle.
 
 A request whose tag was flagged in ``tag_expired`` when it was qualified as
-the NP head is dropped without credits and reported on ``np_cancel``. This happens even when
-DL is not active.
+the NP head is dropped without credits and reported on ``np_cancel``. This
+happens even when DL is not active.
 
 Beat issue and latency
 ----------------------
