@@ -309,9 +309,9 @@ B header log of 4,096 bits. Slack is in picoseconds at the slow corner.
      - 11
      - 663.2
 
-Every failing path runs from a unit input to a unit output (``drain`` to
-``write_ready``, ``read_ready``, AXI requests and ring reads, the MSI request
-to ``manager_idle``), so the result is ``ports only``. The worst register path
+Every failing path starts or ends at a unit port, the worst from ``drain`` to
+``write_ready``, ``read_ready``, the AXI requests and the ring read and from
+the MSI request to ``manager_idle``, so the result is ``ports only``. The worst register path
 (19 levels) is the DW address of the read splitter. Paths to and from the two
 ``fakeregfile_128x64`` macros of the piece queue were timed separately with
 OpenSTA, because the timing script does not count register file macros as

@@ -292,7 +292,7 @@ Synthesis
 We synthesized the unit alone with the flow step and timing script that
 ``make synth`` runs, with the project config and SDC and with the flop array
 limit at 4,096 bits (``SYNTH_MEMORY_MAX_BITS=4096``). The run used the speed
-script and took 23 minutes on a loaded machine. The largest flop array is the
+script and took 9 minutes on a loaded machine. The largest flop array is the
 output queue of 3,585 bits. Slack is in picoseconds at the slow corner.
 
 .. list-table::
@@ -304,21 +304,21 @@ output queue of 3,585 bits. Slack is in picoseconds at the slow corner.
      - TNS
      - Failing endpoints
      - Register WNS
-   * - 70,115
-     - 17,235.2
-     - -336.8
-     - -855,456.0
-     - 3,639
-     - 548.8
+   * - 70,242
+     - 17,312.8
+     - -349.2
+     - -573,932.8
+     - 3,616
+     - 639.8
 
-Every failing path runs from a unit input to a unit output (``drain`` to the
-readies and ``tlp_valid``, ``cpl_request_valid`` to ``dma_cpl_ready``), so the
-result is ``ports only``. The worst register path (22 levels) ends at the
-posted dequeue counter. The timing script counts SRAM macros as storage but
+Every failing path starts or ends at a unit port, most of them at ``drain``
+(to the input readies and to the output queue), so the result is ``ports
+only``. The worst register path (27 levels) runs from the last read stage of
+the issue pipeline into the output queue. The timing script counts SRAM macros as storage but
 not register file macros, so we timed the paths to and from the 17
 ``fakeregfile_32x46`` macros separately with OpenSTA. The worst starts at the
 NP register file output and ends at the NP qualification register with
-689.8 ps of slack.
+737.2 ps of slack.
 
 Known limits
 ------------
