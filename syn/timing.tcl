@@ -75,7 +75,7 @@ puts "lrc_timing wns [format %.1f [get_property [lindex $paths 0] slack]]"
 list_paths path $paths
 
 # Register to register, macros included
-set storage [concat [all_registers] [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram7_*"]]
+set storage [concat [all_registers] [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram7_*"] [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile_*"]]
 set paths [find_timing_paths -path_delay max -from $storage -to $storage \
   -group_path_count 5000 -endpoint_path_count 1 -sort_by_slack]
 if {[llength $paths] > 0} {

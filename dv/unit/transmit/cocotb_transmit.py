@@ -63,7 +63,8 @@ async def cpu_traffic_and_round_robin(dut):
         env.np.queue.append(Tlp(cpu_read(index), b"", "np"))
         env.cpl.queue.append(Tlp(ur_completion(index), b"", "cpl"))
     total = 180
-    await env.wait(lambda: len(env.sink.tlps) == total, 6000, "CPU traffic")
+    # np_sent follows the first beat of its TLP by a cycle
+    await env.wait(lambda: len(env.sink.tlps) == total and len(env.sink.np_sent) == 60, 6000, "CPU traffic")
     check_stream(env.p.accepted, env.sink.tlps, "p")
     check_stream(env.np.accepted, env.sink.tlps, "np")
     check_stream(env.cpl.accepted, env.sink.tlps, "cpl")
@@ -166,6 +167,27 @@ async def credit_gating(dut):
     await env.wait(lambda: p_sent() == 7 + 17, 3000, "last 4 KB writes")
     check_stream(env.p.accepted, env.sink.tlps, "p")
     assert data_credits(env.p.accepted[-1].hdr) == 256
+
+
+@cocotb.test()
+async def credit_exact_back_to_back(dut):
+    """One-beat writes of one class granted in consecutive cycles stop exactly at the data limit."""
+    from unit.transmit.transmit_env import Tlp
+    env = Env(dut, seed=14)
+    env.limits = {"p": [0, 10], "np": [0, 0], "cpl": [0, 0]}
+    env.infinite = 0x01
+    await env.start()
+    # four credits a write, so two fit and the third must wait
+    for index in range(6):
+        env.p.queue.append(Tlp(env.posted_write(0x6000 + 64 * index, 16), env.rng.randbytes(64), "p"))
+    await env.cycles(60)
+    assert len(env.sink.tlps) == 2, len(env.sink.tlps)
+    env.limits["p"] = [0, 22]
+    await env.cycles(60)
+    assert len(env.sink.tlps) == 5, len(env.sink.tlps)
+    env.limits["p"] = [0, 26]
+    await env.wait(lambda: len(env.sink.tlps) == 6, 200, "last write")
+    check_stream(env.p.accepted, env.sink.tlps, "p")
 
 
 @cocotb.test()
