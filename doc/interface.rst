@@ -183,8 +183,12 @@ packets are allowed. The transmitter places at most two TLPs in one beat,
 plus DLLPs.
 
 On transmit a beat moves when ``link_tx_valid`` and ``link_tx_ready`` are both
-high, and the physical layer may hold ``link_tx_ready`` low. On receive
-``link_rx_valid`` has no ready, and the block never stalls it.
+high, and the physical layer may hold ``link_tx_ready`` low. The physical layer
+sends a packet as one continuous symbol stream, so once a packet has started
+on ``link_tx``, ``link_tx_valid`` is high in every cycle in which
+``link_tx_ready`` is high until the beat that ends it. Only a drain while
+``link_disable_req`` is high, or the link going down, cuts a packet short. On
+receive ``link_rx_valid`` has no ready, and the block never stalls it.
 
 Link control
 ------------

@@ -12,7 +12,7 @@ Source files are listed in ``rtl/dl_tx/dl_tx.f``:
 
 - ``lrc_dl_tx.sv``: top, wiring and ECC injection pulses.
 - ``lrc_dl_tx_frame.sv``: input register, header encoding, framing DW, packet-form chunks.
-- ``lrc_dl_tx_buffer.sv``: stream buffer of four ring lines, replay ring RAM, line write-back, replay fill and its parked line.
+- ``lrc_dl_tx_buffer.sv``: stream buffer of eight ring lines, replay ring RAM, line write-back, replay fill and its parked line.
 - ``lrc_dl_tx_pack.sv``: descriptor queue, beat layout, LCRC lanes, LCRC insertion, output queue.
 - ``lrc_dl_tx_dllp.sv``: DLLP selection and CRC.
 - ``lrc_dl_tx_replay.sv``: sequence numbers, ACK/NAK handling, replay index, replay timer, REPLAY_NUM, replay walker.
@@ -38,7 +38,7 @@ Ports
      - ``drain`` drops the TLP side, ``link_reset`` returns sequence numbers, ring, index pointers and timers to reset values
    * - ``tlp_valid``, ``tlp_ready``, ``tlp``
      - in/out
-     - TLPs from lrc_tx_tl, header with the first beat, payload from DW 0, ``bad`` on any beat nullifies the TLP
+     - TLPs from lrc_tx_tl, header with the first beat, payload from DW 0, ``bad`` on any beat nullifies the TLP, at most 512 payload bytes (the block sends at most 256)
    * - ``dl_state``
      - in
      - TLPs start only in ``DL_ACTIVE``, UpdateFC is sent only in ``DL_ACTIVE``
@@ -53,7 +53,7 @@ Ports
      - cumulative credits allocated for P and NP, advertised in InitFC and UpdateFC
    * - ``link_tx_valid``, ``link_tx_ready``, ``link_tx``
      - out/in
-     - link beats with start and stop markers, held stable while ``link_tx_ready`` is low
+     - link beats with start and stop markers, held stable while ``link_tx_ready`` is low, no empty cycle inside a packet while ``link_tx_ready`` is high
    * - ``retrain_request``
      - out
      - one-cycle pulse on REPLAY_NUM rollover
@@ -74,7 +74,11 @@ Pipeline
 --------
 
 A fresh TLP passes six registers between its input handshake and
-``link_tx``, which is the 6-cycle budget of the data link transmit path:
+``link_tx``, which is the 6-cycle budget of the data link transmit path. The
+packer starts a TLP only once its last beat is in the input register, so a
+TLP of one or two input beats leaves after 6 cycles and a longer one waits one
+cycle for each further beat (8 cycles for a 256-byte write offered back to
+back):
 
 .. list-table::
    :header-rows: 1
@@ -87,7 +91,7 @@ A fresh TLP passes six registers between its input handshake and
    * - 1
      - header encoded (TD cleared), framing DW built, packet-form chunk appended to the stream buffer at the ring write position
    * - 2
-     - packer lays out the beat from the stream buffer, the descriptor queue and the DLLP queue
+     - packer lays out the beat from the stream buffer, the descriptor queue and the DLLP queue, starting a TLP whose last beat is in the input register
    * - 3
      - packed beat feeds the two LCRC lanes
    * - 4
@@ -99,8 +103,9 @@ A fresh TLP passes six registers between its input handshake and
 
 The stages after the packer never stall. The packer issues a beat only when
 the output queue has room for it and for every beat already in flight, so
-``link_tx_ready`` reaches no logic beyond the queue. The measured latency is
-6 cycles for every TLP kind and size in ``test_latency_and_format``.
+``link_tx_ready`` reaches no logic beyond the queue. ``test_latency_and_format``
+measures 6 cycles for TLPs of one or two input beats, 7 for three and 8 for
+four.
 
 Framing and the stream buffer
 -----------------------------
@@ -113,8 +118,8 @@ beat into the next chunk, so a TLP whose packet form needs one more line than
 its payload holds the input register for one extra cycle. For 256-byte writes
 with a 64-bit address this is one cycle in five.
 
-Chunks are appended to a 64-DW stream buffer whose DW positions are the ring
-positions modulo 64. The buffer holds four ring lines. Each finished line is
+Chunks are appended to a 128-DW stream buffer whose DW positions are the ring
+positions modulo 128. The buffer holds eight ring lines. Each finished line is
 written to the replay ring in the next cycle, and the open line is written in
 a spare cycle, so the RAM sees at most one whole-line write per cycle and no
 write mask is needed. The packer reads up to 16 DWs per beat from the buffer
@@ -123,6 +128,13 @@ read position.
 A descriptor (link length, sequence number, dead flag) is queued for every
 TLP, so the packer never parses framing DWs. The queue holds 8 descriptors and
 shows the packer its two oldest entries.
+
+The buffer is sized for TLPs that are not yet complete. A TLP is held back
+until its last beat has arrived, and up to then all of it must fit in the
+buffer beside nothing else, so a TLP of 512 payload bytes fits. Eight lines
+also leave the frame stage room to run ahead while the packer waits for the
+link, which keeps 256-byte writes near the frame stage limit of 51.2 bytes
+per cycle.
 
 Packing rules
 -------------
@@ -135,10 +147,15 @@ the lower DW. A beat is laid out as follows:
 - Otherwise one DLLP may take DW 0 and 1, then a TLP may start. If no DLLP was
   placed and that TLP ends in the beat, a second TLP may start after it.
 - A beat holds at most two starts, two stops and two TLPs, and one DLLP.
-- A TLP whose data is not yet in the stream buffer is not started, and a TLP
-  in progress is never interrupted, so its DWs are contiguous on the link.
+- A fresh TLP is not started before its last beat is in the input register.
+  From then on the frame stage appends a chunk every cycle unless the buffer
+  already holds more than the packer can send in the next cycle, so the rest
+  of the TLP is always loaded in time. A replayed TLP is started once its
+  first beat is loaded, and the replay fill keeps up with the packer.
+- A TLP in progress is never interrupted and never waits for data, so its DWs
+  follow back to back on the link whenever ``link_tx_ready`` is high.
 - DLLPs go first whenever a start is free. TLP credit and replay stalls do not
-  hold them back.
+  hold them back, and no TLP whose data is still arriving is in progress.
 
 The LCRC lanes take the header and payload DWs of one TLP each, seeded with
 the sequence number. TLPs alternate between the lanes, so the two TLPs of a
@@ -184,10 +201,13 @@ accepted. Any other number is reported as ``ERR_DL_PROTOCOL`` and ignored. An
 accepted number past ACKD_SEQ moves ACKD_SEQ at once, clears REPLAY_NUM, and
 queues one index read. Its result becomes the ring free position. ACKs that
 arrive while a read is queued replace it, so one lookup purges any number of
-TLPs. The index port serves the purge ahead of the TLP end write, but a purge
-yields to a waiting TLP end for one cycle at most, so an uncontended TLP is
-never delayed and a stream of TLP ends cannot starve the purge. Under a
-stream of minimal TLPs each purge still costs one cycle.
+TLPs. The index port serves the purge ahead of the end write of a one-beat
+TLP, but yields to it for one cycle at most, so an uncontended TLP is never
+delayed and a stream of TLP ends cannot starve the purge. Under a stream of
+minimal TLPs each purge still costs one cycle. The end write of a longer TLP
+always goes first, because the packer may already be sending that TLP and
+needs its last chunk in time. A start beat separates two such writes, so the
+purge still gets the port.
 
 New TLPs wait at their first beat while any of these holds:
 
@@ -215,7 +235,7 @@ A NAK or a replay timeout requests a replay. A replay runs in three steps:
    TLP already taken has left the packer, every ring line has been written,
    and no purge is pending.
 2. The ring is read line by line from the free position to the write
-   position into the stream buffer, one line a cycle and up to four lines
+   position into the stream buffer, one line a cycle and up to eight lines
    ahead of the packer. The data returns two cycles after the read, so a line
    whose slot the packer has not yet left waits in a parked line register and
    enters the slot as soon as it is free. With the link taking every beat, a
@@ -279,10 +299,10 @@ Data errors
 
 A TLP is nullified, never sent with a good LCRC, when ``tlp.bad`` is seen on
 any of its beats or when a replay-ring read flags one of its DWs
-uncorrectable. Each nullified TLP reports ``ERR_UNCORRECTABLE_INT`` once. An
-uncorrectable index entry reports the error. In a purge it leaves the free
-position unchanged, and in a replay the TLP is nullified. Containment follows
-in every case.
+uncorrectable. Each nullified TLP reports ``ERR_UNCORRECTABLE_INT``, and two
+that end in the same beat share one pulse. An uncorrectable index entry
+reports the error. In a purge it leaves the free position unchanged, and in a
+replay the TLP is nullified. Containment follows in every case.
 
 An uncorrectable framing DW loses the length and sequence number of its TLP,
 so the rest of the ring can no longer be parsed. The base specification has
@@ -327,8 +347,12 @@ the LCRC and DLLP CRC with a bit-serial implementation written from the
 polynomials, and runs a device-side receiver that delivers TLPs in order. It
 checks that every TLP is sent fresh exactly once with the right sequence
 number and bytes, that every good TLP is delivered exactly once in order, and
-that a replayed TLP matches its first transmission. Assertions in the RTL run
-in every test.
+that a replayed TLP matches its first transmission, and fails any test with
+a cycle in which ``link_tx_ready`` is high and no beat follows inside a TLP.
+Assertions in the RTL run in every test from the first reset on. One of them
+tracks the packet open on ``link_tx`` and requires a beat in every ready cycle
+until it ends, and another requires the packer to issue whenever a TLP is in
+progress and the output queue has room.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +361,7 @@ in every test.
    * - test
      - covers
    * - ``test_latency_and_format``
-     - every TLP kind and payload size around the beat boundaries, header layout with TD cleared, latency at most 6 cycles
+     - every TLP kind and payload size around the beat boundaries, header layout with TD cleared, latency at most 6 cycles for one input beat and 6 plus the beats past the second for longer TLPs
    * - ``test_back_to_back_minimal``
      - 600 header-only TLPs back to back at one per cycle, then two TLPs per beat under backpressure
    * - ``test_outstanding_limit_and_wrap``
@@ -346,6 +370,8 @@ in every test.
      - stall when the ring lacks room for the next 256-byte write
    * - ``test_backpressure_and_throughput``
      - random traffic with ``link_tx_ready`` high 55 % of cycles, then 256-byte writes with ready high 92.3 % of cycles and ACKs after 500 cycles
+   * - ``test_paused_input``
+     - a 256-byte write paused after its first beat is not started and an ACK requested meanwhile leaves within 16 cycles, then random pauses inside TLPs with backpressure and DLLP requests, no empty ready cycle inside a TLP
    * - ``test_nak_replay``
      - NAKs for rejected TLPs, replay in order, delivery exactly once
    * - ``test_nak_during_replay``
@@ -373,9 +399,9 @@ in every test.
    * - ``test_replay_framing_error``
      - double-bit error in the line holding a framing DW, replay up to the TLP before it, fresh TLPs after it, then the device missing that TLP, repeated replays, REPLAY_NUM rollover, and recovery after drain and link reset
 
-Measured by ``make test`` in ``test_backpressure_and_throughput``, 256-byte
-writes reach 50.1 payload bytes per cycle with ``link_tx_ready`` high 92.3 %
-of cycles, against the 48-byte target.
+Measured by ``test_backpressure_and_throughput`` (part of ``make test``),
+256-byte writes reach 50.4 payload bytes per cycle with ``link_tx_ready`` high
+92.3 % of cycles, against the 48-byte target.
 
 Known limitations
 -----------------
@@ -383,12 +409,11 @@ Known limitations
 - At most one DLLP is placed per beat.
 - A TLP whose packet form needs one line more than its payload costs one input
   cycle, which caps 256-byte writes at 51.2 payload bytes per cycle.
-- A fresh TLP in progress whose next data has not arrived holds the packer,
-  and DLLPs wait behind it. This happens only when lrc_tx_tl pauses inside a
-  TLP. A TLP cannot be interrupted on the link, and starting a TLP only once
-  all of it is loaded would add a cycle per beat to the 6-cycle latency of
-  multi-beat TLPs, so we leave it. Replays do not pause inside a TLP while the
-  link takes every beat.
+- A TLP of more than two input beats starts one cycle later for each further
+  beat, because it waits for its last beat. Header-only TLPs keep the 6-cycle
+  latency.
+- A drain cuts off the TLP being sent at the last beat issued, while the link
+  is being disabled or is down.
 - The replay timer starts when the ending beat is issued by the packer, up to
   the output queue depth of cycles before it leaves ``link_tx``.
 - No ASAP7 timing run has been made for this unit yet. The packer stage is

@@ -98,6 +98,14 @@ class LinkDriver:
                         raise
                 else:
                     self.dropped_beats += 1
+            elif valid == 0 and self.ready and self.ltssm.core.link_up \
+                    and not signal_bit(dut.link_disable_req):
+                # a drain for containment cuts the packet being sent
+                try:
+                    self.model.receive_idle()
+                except LinkProtocolError as error:
+                    self.errors.append((self.cycle, str(error)))
+                    raise
             if valid:
                 self.tokens -= 64 if self.ready else 0
 

@@ -450,6 +450,12 @@ class LinkModel:
                 self._receive_tlp(packet, slot, count)
                 slot += 1
 
+    def receive_idle(self):
+        """A cycle in which the physical layer was ready and the peer sent no beat."""
+        # A packet is one symbol stream, so once started it may not pause.
+        if self.state != "inactive" and self.unpacker.current is not None:
+            raise LinkProtocolError(f"{self.config.name}: peer left a cycle empty inside a packet")
+
     # DLLP SCHEDULING
     def _schedule_dllps(self):
         config = self.config

@@ -32,7 +32,8 @@ module lrc_dl_tx
 
   localparam int unsigned LINES = CFG.replay_bytes / BYTES_PER_BEAT;
   localparam int unsigned POS_BITS = $clog2(LINES * DW_PER_BEAT) + 1;
-  localparam int unsigned SLOT_DWS = 4 * DW_PER_BEAT;
+  localparam int unsigned SLOTS = 8;  // stream buffer lines
+  localparam int unsigned SLOT_DWS = SLOTS * DW_PER_BEAT;
   localparam int unsigned SLOT_POS_BITS = $clog2(SLOT_DWS);
   localparam int unsigned DESC_DEPTH = 8;
 
@@ -90,6 +91,8 @@ module lrc_dl_tx
   logic         seq_advance;
   logic         frame_busy;
   logic         index_wanted;
+  logic         index_urgent;
+  logic         last_open;
 
   lrc_dl_tx_frame #(
       .POS_BITS(POS_BITS)
@@ -121,6 +124,8 @@ module lrc_dl_tx
       .index_end       (index_end),
       .seq_advance     (seq_advance),
       .index_wanted    (index_wanted),
+      .index_urgent    (index_urgent),
+      .last_open       (last_open),
       .busy            (frame_busy)
   );
 
@@ -138,7 +143,8 @@ module lrc_dl_tx
   logic [SLOT_POS_BITS:0]       loaded;
 
   lrc_dl_tx_buffer #(
-      .LINES(LINES)
+      .LINES(LINES),
+      .SLOTS(SLOTS)
   ) u_buffer (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -177,7 +183,8 @@ module lrc_dl_tx
   logic        walk_dead;
 
   lrc_dl_tx_replay #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .SLOTS(SLOTS)
   ) u_replay (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -190,6 +197,7 @@ module lrc_dl_tx
       .start_enable    (start_enable),
       .index_busy      (index_busy),
       .index_wanted    (index_wanted),
+      .index_urgent    (index_urgent),
       .frame_busy      (frame_busy),
       .seq_advance     (seq_advance),
       .index_write     (index_write),
@@ -263,6 +271,7 @@ module lrc_dl_tx
       .desc_seq     (walk_push ? walk_seq : frame_desc_seq),
       .desc_dead    (walk_push && walk_dead),
       .desc_count   (desc_count),
+      .last_open    (last_open),
       .dllp_valid   (dllp_valid),
       .dllp_data    (dllp_data),
       .dllp_pop     (dllp_pop),
@@ -278,13 +287,58 @@ module lrc_dl_tx
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // packet open on link_tx after each beat
+  logic      link_open;
+  logic      beat_open;
+  dw_index_t last_start;
+  dw_index_t last_stop;
+
+  assign last_start = link_tx.start[1] ? link_tx.start_dw[1] : link_tx.start_dw[0];
+  assign last_stop = link_tx.stop[1] ? link_tx.stop_dw[1] : link_tx.stop_dw[0];
+  assign beat_open  = (|link_tx.start) ? !(|link_tx.stop) || last_start > last_stop
+      : link_open && !(|link_tx.stop);
+
+  // A drain cuts the packet being sent, so the tracking restarts after it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_open <= 1'b0;
+    end else if (kill) begin
+      link_open <= 1'b0;
+    end else if (link_tx_valid && link_tx_ready) begin
+      link_open <= beat_open;
+    end
+  end
+
   // descriptors come from one source at a time
-  assert property (@(posedge clk) disable iff (!rst_n) !(walk_push && frame_desc_valid));
-  // the stream buffer never holds more than its four lines
-  assert property (@(posedge clk) disable iff (!rst_n) loaded <= (SLOT_POS_BITS + 1)'(SLOT_DWS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(walk_push && frame_desc_valid));
+  // the stream buffer never holds more than its lines
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      loaded <= (SLOT_POS_BITS + 1)'(SLOT_DWS));
+  // a TLP fits the stream buffer before the packer may start it
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tlp_valid && tlp_ready && tlp.sop && hdr_has_data(
+      tlp.hdr.fmt_type
+  ) |-> hdr_length_dw(
+      tlp.hdr.length
+  ) <= 11'(SLOT_DWS));
   // link handshake holds while not ready
-  assert property (@(posedge clk) disable iff (!rst_n || kill)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || kill)
       link_tx_valid && !link_tx_ready |=> link_tx_valid);
+  // a started packet continues in every cycle the link takes a beat
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || kill)
+      link_open && link_tx_ready |-> link_tx_valid);
 `endif
 
 endmodule

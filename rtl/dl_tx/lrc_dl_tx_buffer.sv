@@ -3,10 +3,11 @@ module lrc_dl_tx_buffer
   import lrc_pkg::*;
 #(
     parameter int unsigned LINES = 512,
+    parameter int unsigned SLOTS = 8,  // ring lines in the stream buffer
     localparam int unsigned POS_BITS = $clog2(LINES * DW_PER_BEAT) + 1,
     localparam int unsigned LINE_BITS = POS_BITS - DW_INDEX_BITS,  // ring line with wrap bit
     localparam int unsigned ADDR_BITS = LINE_BITS - 1,
-    localparam int unsigned SLOT_DWS = 4 * DW_PER_BEAT,
+    localparam int unsigned SLOT_DWS = SLOTS * DW_PER_BEAT,
     localparam int unsigned SLOT_POS_BITS = $clog2(SLOT_DWS)
 ) (
     input  logic                                clk,
@@ -38,8 +39,7 @@ module lrc_dl_tx_buffer
     output ecc_event_t                          ecc
 );
 
-  localparam int unsigned SLOTS = 4;
-  localparam int unsigned SLOT_BITS = 2;
+  localparam int unsigned SLOT_BITS = $clog2(SLOTS);
   localparam int unsigned DW_BITS = 32;
   localparam int unsigned CHUNK_LIMIT = SLOT_DWS - DW_PER_BEAT;
 
@@ -199,7 +199,7 @@ module lrc_dl_tx_buffer
     slot_appended = '0;
     for (int unsigned dw = 0; dw < SLOT_DWS; dw++) begin
       offset = SLOT_POS_BITS'(dw) - write_pos_q[SLOT_POS_BITS-1:0];
-      append[dw] = chunk_valid && 7'(offset) < 7'(chunk_count);
+      append[dw] = chunk_valid && offset < SLOT_POS_BITS'(chunk_count);
       if (append[dw]) begin
         slot_appended[dw/DW_PER_BEAT] = 1'b1;
       end
@@ -362,24 +362,46 @@ module lrc_dl_tx_buffer
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) pos_t'(loaded) == data_end - read_pos_q);
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pos_t'(loaded) == data_end - read_pos_q);
   // the packer never reads past the loaded data
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset || kill)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset || kill)
       pos_t'(consume) <= data_end - read_pos_q);
   // appends stay inside the buffer and never land on a line still dirty from before
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset)
       chunk_valid |-> buffered + pos_t'(chunk_count) <= pos_t'(SLOT_DWS));
   // at most one finished line waits for the RAM
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
-      !(dirty[open_slot + 2'd1] || dirty[open_slot + 2'd2]));
+  logic [SLOTS-1:0] recent_slots;
+
+  always_comb begin
+    recent_slots = '0;
+    recent_slots[open_slot] = 1'b1;
+    recent_slots[tail_slot] = 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset)
+      (dirty & ~recent_slots) == '0);
   // RAM data comes back only for reads that were issued
-  assert property (@(posedge clk) disable iff (!rst_n) read_tag[1].valid |-> ram_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      read_tag[1].valid |-> ram_rvalid);
   // no fresh data while the ring is replayed
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) replay_mode |-> !chunk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset)
+      replay_mode |-> !chunk_valid);
   // a parked line leaves before the next one arrives, so lines enter in order
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset || kill)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset || kill)
       fill_arrives && !read_tag[1].restore |-> !parked_valid);
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset || kill)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset || kill)
       fill_arrives && read_tag[1].restore |-> !parked_leaves);
 `endif
 

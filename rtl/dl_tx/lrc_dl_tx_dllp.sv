@@ -246,9 +246,22 @@ module lrc_dl_tx_dllp
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) dllp_valid |-> !$isunknown(dllp_data));
-  assert property (@(posedge clk) disable iff (!rst_n) initfc_step <= 2'd2);
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2);
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dllp_valid |-> !$isunknown(
+      dllp_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) initfc_step <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_count <= 2'd2);
 `endif
 
 endmodule

@@ -36,6 +36,8 @@ module lrc_dl_tx_frame
     output logic      [POS_BITS-1:0] index_end,
     output logic                     seq_advance,
     output logic                     index_wanted,      // a last beat waits in the input register
+    output logic                     index_urgent,      // ... of a TLP in progress
+    output logic                     last_open,         // newest TLP still arriving
     output logic                     busy               // a TLP is partly appended
 );
 
@@ -177,6 +179,12 @@ module lrc_dl_tx_frame
   assign seq_advance = index_write && !index_dead;
   assign busy = in_tlp || tail_pending;
   assign index_wanted = held_valid && held.eop && !tail_pending;
+  assign index_urgent = index_wanted && in_tlp;
+
+  // The packer starts a TLP only once its last beat is here, because from
+  // then on a chunk is appended every cycle and the link never waits inside
+  // the TLP.
+  assign last_open = in_tlp && !(held_valid && held.eop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,18 +226,29 @@ module lrc_dl_tx_frame
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // a continuation beat never opens a TLP, a start never lands inside one
-  assert property (@(posedge clk) disable iff (!rst_n || kill)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || kill)
       held_valid && !tail_pending && in_tlp |-> !held.sop);
-  assert property (@(posedge clk) disable iff (!rst_n || kill)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || kill)
       held_valid && !tail_pending && !in_tlp |-> held.sop);
   // a header-only TLP is one beat
-  assert property (@(posedge clk) disable iff (!rst_n || kill)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || kill)
       take && is_start && payload_dws == '0 |-> held.eop);
   // the last beat leaves at most one tail chunk of five DWs
-  assert property (@(posedge clk) disable iff (!rst_n || kill)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || kill)
       take && held.eop |-> left_after <= 11'(CARRY_DWS));
-  assert property (@(posedge clk) disable iff (!rst_n || kill)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || kill)
       take && !held.eop |-> left_after != '0);
 `endif
 

@@ -22,6 +22,7 @@ module lrc_dl_tx_pack
     input seq_t desc_seq,
     input logic desc_dead,
     output logic [3:0] desc_count,
+    input logic last_open,  // the newest descriptor's TLP has not fully arrived
     // DLLPs, DW 0 at [31:0]
     input logic dllp_valid,
     input logic [63:0] dllp_data,
@@ -158,8 +159,13 @@ module lrc_dl_tx_pack
   logic         second_dead;
   slot_t        cursor;
 
+  logic         head_ready;  // the oldest descriptor may start
+  logic         next_ready;
+
   assign credit = out_count + in_flight < 4'(OUT_DEPTH);
   assign tlp_ok = tlp_enable && !kill && !link_reset;
+  assign head_ready = desc_count != '0 && !(last_open && desc_count == 4'd1);
+  assign next_ready = desc_count >= 4'd2 && !(last_open && desc_count == 4'd2);
 
   always_comb begin
     issue = 1'b0;
@@ -202,7 +208,7 @@ module lrc_dl_tx_pack
           dllp_pos = cursor;
           cursor = cursor + 6'd2;
         end
-        if (first_place && tlp_ok && desc_count != '0 && cursor < BEAT_DWS) begin
+        if (first_place && tlp_ok && head_ready && cursor < BEAT_DWS) begin
           second_length = head.length;
           second_end = head.length <= 11'(BEAT_DWS - cursor);
           second_count = second_end ? slot_t'(head.length) - 1'b1 : BEAT_DWS - cursor;
@@ -217,13 +223,13 @@ module lrc_dl_tx_pack
         dllp_place = 1'b1;
         cursor = 6'd2;
       end
-      if (tlp_ok && desc_count != '0) begin
+      if (tlp_ok && head_ready) begin
         first_start = 1'b1;
         first_pos   = cursor;
         first_end   = head.length <= 11'(BEAT_DWS - cursor);
         first_count = first_end ? slot_t'(head.length) - 1'b1 : BEAT_DWS - cursor;
         first_place = have >= first_count;
-        if (first_place && first_end && !dllp_place && desc_count >= 4'd2) begin
+        if (first_place && first_end && !dllp_place && next_ready) begin
           cursor = cursor + slot_t'(head.length);
           if (cursor < BEAT_DWS) begin
             second_length = next.length;
@@ -569,34 +575,52 @@ module lrc_dl_tx_pack
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // handshake stability toward the physical layer
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset)
       link_tx_valid && !link_tx_ready |=> link_tx_valid && $stable(
       link_tx
   ));
   // at most two starts and two stops, and they are ordered by DW
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       issue && !held |-> 2'(dllp_place) + 2'(first_start) + 2'(second_place) <= 2'd2);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       issue |-> 2'(dllp_place) + 2'(first_place && first_end) + 2'(second_place && second_end)
           <= 2'd2);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       link_tx_valid && link_tx.start == 2'b11 |-> link_tx.start_dw[0] < link_tx.start_dw[1]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       link_tx_valid && link_tx.stop == 2'b11 |-> link_tx.stop_dw[0] < link_tx.stop_dw[1]);
-  assert property (@(posedge clk) disable iff (!rst_n) link_tx_valid |-> link_tx.start != 2'b10);
-  assert property (@(posedge clk) disable iff (!rst_n) link_tx_valid |-> link_tx.stop != 2'b10);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      link_tx_valid |-> link_tx.start != 2'b10);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      link_tx_valid |-> link_tx.stop != 2'b10);
   // the output queue never overflows, and every LCRC is ready when its beat leaves
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset) insert_valid |-> out_ready);
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset)
+      insert_valid |-> out_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset)
       insert_valid && insert_stage.crc_needed[0] |-> lane_crc_valid[insert_stage.crc_lane[0]]);
-  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset)
       insert_valid && insert_stage.crc_needed[1] |-> lane_crc_valid[insert_stage.crc_lane[1]]);
   // the second TLP of a beat sits one or three DWs past its stream data
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       issue && second_place |-> second_pos - first_count == 6'd1 || second_pos - first_count == 6'd3);
-  assert property (@(posedge clk) disable iff (!rst_n) desc_count <= 4'(DESC_DEPTH));
-  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_count < 4'(DESC_DEPTH));
+  // a TLP in progress never waits for its data
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset || kill)
+      held && credit |-> issue);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) desc_count <= 4'(DESC_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      desc_push |-> desc_count < 4'(DESC_DEPTH));
 `endif
 
 endmodule

@@ -3,9 +3,10 @@ module lrc_dl_tx_replay
   import lrc_pkg::*;
 #(
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
+    parameter int unsigned SLOTS = 8,  // ring lines in the stream buffer
     localparam int unsigned RING_DWS = CFG.replay_bytes / 4,
     localparam int unsigned POS_BITS = $clog2(RING_DWS) + 1,
-    localparam int unsigned SLOT_DWS = 4 * DW_PER_BEAT,
+    localparam int unsigned SLOT_DWS = SLOTS * DW_PER_BEAT,
     localparam int unsigned SLOT_POS_BITS = $clog2(SLOT_DWS)
 ) (
     input  logic                             clk,
@@ -23,6 +24,7 @@ module lrc_dl_tx_replay
     output logic                             start_enable,
     output logic                             index_busy,
     input  logic                             index_wanted,
+    input  logic                             index_urgent,
     input  logic                             frame_busy,
     input  logic                             seq_advance,
     input  logic                             index_write,
@@ -166,12 +168,15 @@ module lrc_dl_tx_replay
   pos_t                          free_pos;
   logic                          purge_fault;
 
-  // A purge gives way to a TLP end for one cycle at most, so an ACK does not
-  // add a cycle to an uncontended TLP and a stream of ends cannot starve it.
+  // A purge gives way to the end of a one-beat TLP for one cycle at most, so
+  // an ACK does not add a cycle to an uncontended TLP and a stream of ends
+  // cannot starve it. The end of a longer TLP always goes first, because the
+  // packer may already be sending that TLP. A start beat separates two such
+  // ends, so the purge still gets the port.
   logic                          purge_deferred;
   logic                          purge_go;
 
-  assign purge_go   = purge_pending && !kill && (!index_wanted || purge_deferred);
+  assign purge_go   = purge_pending && !kill && !index_urgent && (!index_wanted || purge_deferred);
   assign index_busy = purge_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -439,21 +444,34 @@ module lrc_dl_tx_replay
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // at most the index size is unacknowledged
-  assert property (@(posedge clk) disable iff (!rst_n || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
       held_entries <= seq_t'(ENTRIES));
-  assert property (@(posedge clk) disable iff (!rst_n || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
       outstanding <= held_entries);
   // the ring never holds more than its size, so nothing unacknowledged is overwritten
-  assert property (@(posedge clk) disable iff (!rst_n || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
       write_pos - free_pos <= pos_t'(RING_DWS));
-  assert property (@(posedge clk) disable iff (!rst_n || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
       index_write |-> index_end - free_pos <= pos_t'(RING_DWS));
   // the index port serves one user a cycle and RAM data matches the lookups
-  assert property (@(posedge clk) disable iff (!rst_n) index_write |-> !purge_go);
-  assert property (@(posedge clk) disable iff (!rst_n) lookup[1].valid |-> index_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) index_write |-> !purge_go);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      lookup[1].valid |-> index_rvalid);
   // fresh TLPs never end during a replay
-  assert property (@(posedge clk) disable iff (!rst_n || kill) mode == REPLAY |-> !index_write);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || kill)
+      mode == REPLAY |-> !index_write);
 `endif
 
 endmodule

@@ -265,3 +265,21 @@ def test_beat_corruptor_hits_the_chosen_slot():
     assert connect_back_to_back(left, right, 4000, until=lambda: len(right.rx_queue) == 3 and not left.replay_buffer)
     assert [verdict for _, seq, verdict in right.rx_log if seq == hits[0]][0] == "bad"
     assert left.stats["naks_received"] == 1
+
+
+def test_empty_cycle_inside_a_packet_is_reported():
+    left, right = make_pair()
+    connect_back_to_back(left, right, 2000, until=lambda: left.active and right.active)
+    left.send(mwr_tlp(0x2000, bytes(256)))
+    opened = False
+    for _ in range(200):
+        beat = left.tick()
+        if beat is None:
+            continue
+        right.receive_beat(beat)
+        if right.unpacker.current is not None and not right.unpacker.current_dllp:
+            opened = True
+            break
+    assert opened, "no beat left a TLP open"
+    with pytest.raises(LinkProtocolError, match="empty inside a packet"):
+        right.receive_idle()

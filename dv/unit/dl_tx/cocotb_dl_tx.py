@@ -20,6 +20,7 @@ OUTSTANDING_LIMIT = ENTRIES - 1  # Tx SEQ stall of the base specification
 DEFAULT_TIMER_LIMIT = 3250   # cycles, replay_timer_limit of zero
 REPLAY_MODE = 2
 TIMER_SLACK = 12            # timer start to link, ACK input stage
+PAUSE_DLLP_LIMIT = 16       # cycles, far below the 200-cycle pause
 
 
 class Bench:
@@ -43,6 +44,7 @@ class Bench:
         self.dllp_request_probability = 0.0
         self.tlp_stalls = {"fresh": 0, "replay": 0}   # cycles a started TLP left no beat
         self.replayed = []
+        self.bad_end_beats = set()     # beats in which a fresh nullified TLP ends
         self.reset_model([])
 
     def reset_model(self, tlps):
@@ -55,6 +57,10 @@ class Bench:
         self.last_acked = 4095
         self.nak_sent = False
         self.gap_probability = 0.0
+        self.pause_probability = 0.0   # no beat offered inside a TLP
+        self.hold_inside = False
+        self.offer_waiting = False
+        self.request_next = None       # (nak, seq) of an ACK or NAK to request
 
     def add(self, tlps):
         for tlp in tlps:
@@ -105,6 +111,7 @@ class Bench:
                 self.errors[bit] = self.errors.get(bit, 0) + 1
         self.retrains += int(dut.retrain_request.value)
 
+        self.offer_waiting = bool(int(dut.tlp_valid.value) and not int(dut.tlp_ready.value))
         if int(dut.tlp_valid.value) and int(dut.tlp_ready.value) and self.beats:
             tlp, beat = self.beats[0]
             if beat[1]:
@@ -156,9 +163,11 @@ class Bench:
                     self.replayed.append((parsed.seq, parsed.nullified))
                 if self.receiver.fresh_index != fresh_before:
                     tlp = self.offered[fresh_before]
+                    if tlp.bad:
+                        self.bad_end_beats.add(self.cycle)
                     start = self.sop_cycle.get(id(tlp))
                     if start is not None:
-                        self.latency.append(packet.beat - start)
+                        self.latency.append((packet.beat - start, len(tlp.input_beats())))
                 self.check_outstanding()
 
     def check_outstanding(self):
@@ -171,7 +180,10 @@ class Bench:
         if not self.beats and self.pending and self.rng.random() >= self.gap_probability:
             tlp = self.pending.pop(0)
             self.beats = [(tlp, beat) for beat in tlp.input_beats()]
-        if self.beats:
+        pause = self.hold_inside or self.rng.random() < self.pause_probability
+        if self.beats and not self.beats[0][1][1] and not self.offer_waiting and pause:
+            dut.tlp_valid.value = 0
+        elif self.beats:
             tlp, (data, sop, eop) = self.beats[0]
             dut.tlp_valid.value = 1
             dut.tlp_hdr.value = pack_header(tlp.fields)
@@ -183,8 +195,11 @@ class Bench:
             dut.tlp_valid.value = 0
         dut.tx_ready.value = int(self.rng.random() < self.ready_probability)
         request = self.rng.random() < self.dllp_request_probability
-        dut.request_valid.value = int(request)
-        if request:
+        dut.request_valid.value = int(request or self.request_next is not None)
+        if self.request_next is not None:
+            dut.request_nak.value, dut.request_seq.value = self.request_next
+            self.request_next = None
+        elif request:
             dut.request_nak.value = self.rng.randrange(2)
             dut.request_seq.value = self.rng.randrange(4096)
         self.drive_acks()
@@ -233,6 +248,9 @@ class Bench:
                              and int(self.dut.replay_empty.value)
                              and not self.acks, limit, "all TLPs delivered and acknowledged")
         self.receiver.check_done()
+        assert self.tlp_stalls == {"fresh": 0, "replay": 0}, \
+            f"cycles with the link ready and no beat inside a TLP: {self.tlp_stalls}"
+
 
 
 async def setup(dut, seed=1, **kwargs):
@@ -258,14 +276,21 @@ async def test_latency_and_format(dut):
     bench = await setup(dut, seed=11)
     rng = random.Random(11)
     for kind in ["mrd32", "mrd64", "mwr32", "mwr64", "cpl", "cpld"]:
-        for length in (1, 3, 12, 13, 16, 17, 33):
+        for length in (1, 3, 12, 13, 16, 17, 33, 64):
             bench.add([make_tlp(rng, kind, length=length)])
             await bench.run_until(lambda: not bench.pending and not bench.beats, 200, "input")
             await bench.run(12)
     await bench.finish()
     assert bench.latency, "no latency measured"
-    assert max(bench.latency) <= LATENCY_LIMIT, f"latency {max(bench.latency)} cycles"
-    dut._log.info("input to link latency: %d to %d cycles", min(bench.latency), max(bench.latency))
+    # A TLP starts once its last beat is in, which the second beat meets at the packer stage.
+    late = [(latency, beats) for latency, beats in bench.latency
+            if latency > LATENCY_LIMIT + max(0, beats - 2)]
+    assert not late, f"latency and input beats {late}"
+    single = [latency for latency, beats in bench.latency if beats == 1]
+    assert max(single) <= LATENCY_LIMIT, f"one-beat latency {max(single)} cycles"
+    dut._log.info("input to link latency: %d to %d cycles",
+                  min(latency for latency, _ in bench.latency),
+                  max(latency for latency, _ in bench.latency))
 
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
@@ -349,6 +374,34 @@ async def test_backpressure_and_throughput(dut):
     await bench.finish()
 
 
+@cocotb.test(timeout_time=40, timeout_unit="us")
+async def test_paused_input(dut):
+    """Pauses inside TLPs hold back neither DLLPs nor the link, and no TLP leaves with a gap."""
+    bench = await setup(dut, seed=29)
+    rng = random.Random(29)
+
+    # A write paused after its first beat is not started, so an ACK goes out at once.
+    bench.add([make_tlp(rng, "mwr64", length=64)])
+    bench.hold_inside = True
+    await bench.run(40)
+    assert bench.receiver.fresh_index == 0, "a TLP left before its last beat arrived"
+    bench.request_next = (0, 0x5A5)
+    requested = bench.cycle
+    await bench.run_until(lambda: any(body == bytes([ACK, 0, 0x05, 0xA5]) for _, body in bench.dllps),
+                          PAUSE_DLLP_LIMIT, "ACK during a paused TLP")
+    dut._log.info("ACK left %d cycles after its request", bench.cycle - requested)
+    await bench.run(200)
+    bench.hold_inside = False
+    await bench.finish()
+
+    # random pauses with backpressure and DLLP requests
+    bench.pause_probability = 0.3
+    bench.ready_probability = 0.7
+    bench.dllp_request_probability = 0.05
+    bench.add(mixed(rng, 300))
+    await bench.finish()
+
+
 @cocotb.test(timeout_time=20, timeout_unit="us")
 async def test_nak_replay(dut):
     """Rejected TLPs are NAKed, the rest is replayed in order and delivered once."""
@@ -403,7 +456,8 @@ async def test_nullified(dut):
     await bench.finish()
     bad = sum(tlp.bad for tlp in tlps)
     assert bad > 5
-    assert bench.errors.get(ERR_UNCORRECTABLE_INT, 0) >= bad
+    # nullified TLPs that end in the same beat share one error pulse
+    assert bench.errors.get(ERR_UNCORRECTABLE_INT, 0) >= len(bench.bad_end_beats)
     assert bench.receiver.nullified_replays > 0, "no nullified TLP was replayed"
 
 

@@ -21,6 +21,7 @@ TESTS = [
     "test_outstanding_limit_and_wrap",
     "test_ring_full",
     "test_backpressure_and_throughput",
+    "test_paused_input",
     "test_nak_replay",
     "test_nak_during_replay",
     "test_replay_timer",
