@@ -309,6 +309,17 @@ module lrc_crc32_lane
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic in_packet;  // a first beat was seen and its last beat not yet
   logic tail_closed;  // an earlier beat of the packet ended before DW 15
 
@@ -324,14 +335,20 @@ module lrc_crc32_lane
   end
 
   // DWs of one beat are contiguous
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> $countones(start_dw) <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid |-> $countones(
+      start_dw
+  ) <= 1);
   // a packet is framed by first and last beats
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_first |-> in_packet);
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_first |-> !in_packet);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      in_valid && !in_first |-> in_packet);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      in_valid && in_first |-> !in_packet);
   // after the first beat, DWs continue from DW 0 and stop only at the end
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       in_valid && !in_first && !mask_empty |-> in_dw_mask[0] && !tail_closed);
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out_crc));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> !$isunknown(
+      out_crc
+  ));
 `endif
 
 endmodule

@@ -82,20 +82,33 @@ module lrc_fifo #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   if (DEPTH < 1) begin : g_depth_check
     $error("lrc_fifo: DEPTH must be at least 1");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) count <= FULL_COUNT);
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != '0));
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> count != FULL_COUNT);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count <= FULL_COUNT);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid == (count != '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      in_ready |-> count != FULL_COUNT);
 
   // overflow and underflow
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count != FULL_COUNT || pop);
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      push |-> count != FULL_COUNT || pop);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> count != '0);
 
   // output stable while stalled
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       out_valid && !out_ready && !flush |=> out_valid && $stable(
       out_data
   ));

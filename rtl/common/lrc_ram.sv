@@ -282,6 +282,17 @@ module lrc_ram
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   if (WIDTH < 1 || DEPTH < 2) begin : g_size_check
     $error("lrc_ram: WIDTH must be at least 1 and DEPTH at least 2");
   end
@@ -289,13 +300,19 @@ module lrc_ram
     $error("lrc_ram: macro tiling does not cover DEPTH");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) req |-> !$isunknown({write, addr}));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) req |-> !$isunknown(
+      {write, addr}
+  ));
   if (DEPTH != 2 ** ADDR_BITS) begin : g_address_range
-    assert property (@(posedge clk) disable iff (!rst_n) req |-> addr <= ADDR_BITS'(DEPTH - 1));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        req |-> addr <= ADDR_BITS'(DEPTH - 1));
   end
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> $past(read_pending));
-  assert property (@(posedge clk) disable iff (!rst_n) !(ecc.corrected && !rvalid));
-  assert property (@(posedge clk) disable iff (!rst_n) !(ecc.uncorrectable && !rvalid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rvalid |-> $past(
+      read_pending
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(ecc.corrected && !rvalid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(ecc.uncorrectable && !rvalid));
 `endif
 
 endmodule

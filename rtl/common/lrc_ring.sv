@@ -357,6 +357,17 @@ module lrc_ring
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   if (BYTES < 4 * BYTES_PER_BEAT || (1 << LINE_BITS) != LINES || LINES > 512) begin : g_size_check
     $error("lrc_ring: BYTES must be a power of two from 256 to 32768");
   end
@@ -365,28 +376,33 @@ module lrc_ring
   end
 
   // pointer order: free <= committed <= write, within one lap
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pos_t'(write_pos - free_pos) <= pos_t'(CAPACITY));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pos_t'(commit_pos - free_pos) <= pos_t'(write_pos - free_pos));
 
   // a commit ends between the committed pointer and the new write pointer
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
       commit |-> pos_t'(commit_in - commit_pos) <= pos_t'(write_pos_next - commit_pos));
   // and in a line whose contents are still at hand
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
       partial_commit |-> commit_in_assembly || commit_in_completed || |commit_in_history);
 
   // a completed line never overwrites unreleased DWs
-  assert property (@(posedge clk) disable iff (!rst_n) complete |-> !lap_blocked(base_line));
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_count inside {[1 : DWS]});
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(bank_rvalid) <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) complete |-> !lap_blocked(
+      base_line
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      wr_valid |-> wr_count inside {[1 : DWS]});
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(bank_rvalid) <= 1);
   if (LINE_BITS < $bits(rd_req.line)) begin : g_line_check
-    assert property (@(posedge clk) disable iff (!rst_n) rd_req.valid |-> rd_req.line[$bits(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        rd_req.valid |-> rd_req.line[$bits(
         rd_req.line
     )-1:LINE_BITS] == '0);
   end
-  assert property (@(posedge clk) disable iff (!rst_n) pending |-> commit_pos[PTR_BITS-1:OFFSET_BITS] == write_pos[PTR_BITS-1:OFFSET_BITS]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pending |-> commit_pos[PTR_BITS-1:OFFSET_BITS] == write_pos[PTR_BITS-1:OFFSET_BITS]);
 `endif
 
 endmodule

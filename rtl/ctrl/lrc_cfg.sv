@@ -538,14 +538,26 @@ module lrc_cfg
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take_apb && take_ecam));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(take_apb && take_ecam));
   a_one_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(answer_apb && answer_ecam));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(answer_apb && answer_ecam));
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !active |-> !apb_ready && !ecam_ready);
+  assert property (@(posedge clk) disable iff (!reset_seen) !active |-> !apb_ready && !ecam_ready);
   a_msi_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) msi_request.valid && !msi_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      msi_request.valid && !msi_ready |=> $stable(
       msi_request.address
   ) && $stable(
       msi_request.data

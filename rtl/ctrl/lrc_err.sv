@@ -541,18 +541,32 @@ module lrc_err
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_link_reset_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) drain.link_reset |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain.link_reset |-> $past(
       drain_status.outbound_answered && drain_status.manager_idle && link_down_seen
   ));
   a_link_reset_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) drain.link_reset |=> !drain.link_reset);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      drain.link_reset |=> !drain.link_reset);
   a_disable_during_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) drain.drain |-> link_disable_req);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      drain.drain |-> link_disable_req);
   a_contain_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) drain.contain |-> drain.drain);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      drain.contain |-> drain.drain);
   a_reset_hold :
-  assert property (@(posedge clk) !rst_n |-> link_disable_req);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> link_disable_req);
 `endif
 
 endmodule

@@ -359,8 +359,19 @@ module lrc_regs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_apb_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       apb_req.psel && apb_req.penable && !apb_resp.pready |=>
       $stable(
       apb_req.paddr
@@ -370,7 +381,7 @@ module lrc_regs
       apb_req.pwdata
   ));
   a_apb_setup_first :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
       apb_req.penable
   ) |-> $past(
       apb_req.psel
@@ -378,16 +389,18 @@ module lrc_regs
       apb_req.penable
   ));
   a_pready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       apb_resp.pready |-> apb_req.psel && apb_req.penable);
   a_one_cfg_request :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_request.valid |-> state == APB_CFG_SEND);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cfg_request.valid |-> state == APB_CFG_SEND);
   a_cfg_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_request.valid && !cfg_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cfg_request.valid && !cfg_ready |=> $stable(
       cfg_request
   ));
   a_no_pready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_resp.pready);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !apb_resp.pready);
 `endif
 
 endmodule

@@ -167,8 +167,20 @@ module lrc_dl_rx
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // TLP verdicts only while TLPs are accepted
-  assert property (@(posedge clk) disable iff (!rst_n) rx_verdict.valid != '0 |-> rx_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rx_verdict.valid != '0 |-> rx_valid);
 
   // TLP starts and stops alternate on the stream, so verdicts stay in order
   logic tlp_open_q;
@@ -193,15 +205,18 @@ module lrc_dl_rx
   end
 
   // a stop in slot 0 closes the open TLP or one started before it
-  assert property (@(posedge clk) disable iff (!rst_n || drain.link_reset || !link_up)
+  assert property (@(posedge clk)
+      disable iff (!rst_n || !reset_seen || drain.link_reset || !link_up)
       rx_valid && rx_stream.stop[0] && !tlp_open_q |-> rx_stream.start[0]
           && rx_stream.start_dw[0] < rx_stream.stop_dw[0]);
-  assert property (@(posedge clk) disable iff (!rst_n || drain.link_reset || !link_up)
+  assert property (@(posedge clk)
+      disable iff (!rst_n || !reset_seen || drain.link_reset || !link_up)
       rx_valid && rx_stream.start[0] && tlp_open_q |-> rx_stream.stop[0]
           && rx_stream.stop_dw[0] < rx_stream.start_dw[0]);
 
   // requests only while the link is up and not draining
-  assert property (@(posedge clk) disable iff (!rst_n) dllp_request.acknak.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      dllp_request.acknak.valid |-> $past(
       !drain.drain && link_up
   ));
 `endif

@@ -233,31 +233,44 @@ module lrc_dl_rx_check
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // one verdict per stop, on the beat of the stop
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rx_valid |-> rx_verdict.valid == rx_stream.stop);
-  assert property (@(posedge clk) disable iff (!rst_n) !rx_valid |-> rx_verdict.valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !rx_valid |-> rx_verdict.valid == '0);
 
   // the lane result of every ending TLP is ready on time
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tlp_end[0].valid |-> lane_valid[tlp_end[0].lane]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tlp_end[1].valid |-> lane_valid[tlp_end[1].lane]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tlp_end[0].valid && tlp_end[1].valid |-> tlp_end[0].lane != tlp_end[1].lane);
 
   // verdict slots fill from slot 0
-  assert property (@(posedge clk) disable iff (!rst_n) rx_verdict.valid[1] |-> rx_verdict.valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rx_verdict.valid[1] |-> rx_verdict.valid[0]);
 
   // NEXT_RCV_SEQ moves by the good verdicts only
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !restart && !hold |=> next_rcv_seq_q == $past(
       next_rcv_seq_q
   ) + seq_t'((rx_verdict.valid[0] && rx_verdict.kind[0] == VERDICT_GOOD) ? 1 : 0) +
       seq_t'((rx_verdict.valid[1] && rx_verdict.kind[1] == VERDICT_GOOD) ? 1 : 0));
 
   // a NAK only when NAK_SCHEDULED was clear or cleared in the same beat
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acknak_d.valid && acknak_d.nak |-> !nak_scheduled_q || any_good);
 `endif
 

@@ -200,22 +200,34 @@ module lrc_dl_rx_dllp
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // DL_INACTIVE, DL_INIT1, DL_INIT2, DL_ACTIVE in turn, and back to DL_INACTIVE
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       state_q == DL_INACTIVE |=> state_q inside {DL_INACTIVE, DL_INIT1});
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       state_q == DL_INIT1 |=> state_q inside {DL_INACTIVE, DL_INIT1, DL_INIT2});
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       state_q == DL_INIT2 |=> state_q inside {DL_INACTIVE, DL_INIT2, DL_ACTIVE});
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       state_q == DL_ACTIVE |=> state_q inside {DL_INACTIVE, DL_ACTIVE});
 
   // link down clears the state and the credits
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !link_up |=> state_q == DL_INACTIVE && limit_q == '0);
 
   // ACK/NAK pass only in DL_ACTIVE
-  assert property (@(posedge clk) disable iff (!rst_n) acknak_received.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      acknak_received.valid |-> $past(
       state_q
   ) == DL_ACTIVE);
 `endif

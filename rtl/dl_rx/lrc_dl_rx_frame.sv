@@ -325,36 +325,47 @@ module lrc_dl_rx_frame
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // link receive markers are packed from slot 0 and in DW order
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       link_rx_valid && link_rx.start[1] |-> link_rx.start[0]
           && link_rx.start_dw[0] < link_rx.start_dw[1]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       link_rx_valid && link_rx.stop[1] |-> link_rx.stop[0]
           && link_rx.stop_dw[0] < link_rx.stop_dw[1]);
 
   // a start never falls inside an open packet
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       link_rx_valid && open_q.valid && link_rx.start[0] |-> link_rx.stop[0]
           && link_rx.stop_dw[0] < link_rx.start_dw[0]);
 
   // a packet never ends before it starts
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       place[1].valid && place[1].ends |-> place[1].last_dw >= place[1].first_dw);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       place[2].valid && place[2].ends |-> place[2].last_dw >= place[2].first_dw);
 
   // at most one packet stays open
-  assert property (@(posedge clk) disable iff (!rst_n) link_rx_valid |-> $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) link_rx_valid |-> $countones(
       {place[0].valid && !place[0].ends,
                                     place[1].valid && !place[1].ends,
                                     place[2].valid && !place[2].ends}
   ) <= 1);
 
   // every stream stop has its verdict record
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       stream_valid |-> stream.stop == {tlp_end[1].valid, tlp_end[0].valid});
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !stream_valid |-> !tlp_end[0].valid && !tlp_end[1].valid);
 `endif
 

@@ -102,12 +102,23 @@ module lrc_axi_out_park
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n)
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       park_valid && !park_ready |=> park_valid && $stable(
       park_tlp
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> park_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) park_push |-> park_in_ready);
 `endif
 
 endmodule

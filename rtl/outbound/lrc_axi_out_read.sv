@@ -512,17 +512,28 @@ module lrc_axi_out_read
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // NP TLP held until taken
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tlp_valid && !tlp_ready |=> tlp_valid && $stable(
       tlp
   ));
 
   // pieces stay inside one 128-byte block
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       issue |-> piece_beats != '0 && (piece_end - {1'b0, cur}) <= 13'd128);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       take_valid && !take_phantom && !take_np |-> rd_tag_valid);
 `endif
 

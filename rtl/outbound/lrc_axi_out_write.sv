@@ -633,16 +633,28 @@ module lrc_axi_out_write
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // a posted TLP is withdrawn only when the drain starts
-  assert property (@(posedge clk) disable iff (!rst_n || drain.drain)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.drain)
       p_valid && !p_ready |=> p_valid && $stable(
       p_tlp
   ));
 
   // W last matches the burst length
-  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> s_axi_req.w.last == w_last);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      w_take |-> s_axi_req.w.last == w_last);
 
-  assert property (@(posedge clk) disable iff (!rst_n) p_take && !sending |-> found);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) p_take && !sending |-> found);
 `endif
 
 endmodule

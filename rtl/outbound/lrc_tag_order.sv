@@ -401,20 +401,32 @@ module lrc_tag_order
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match));
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
 
-  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> live[retire_slot]);
+  initial reset_seen = 1'b0;
 
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !live[tail]);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(match));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      retire_valid |-> live[retire_slot]);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) accept |-> !live[tail]);
 
   // the age order picks at most one slot
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
       ready_first
   ) && $onehot0(
       head_first
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       done_hit |-> open_tags[done_slot] != '0 || (take_real && take_slot == done_slot));
 `endif
 

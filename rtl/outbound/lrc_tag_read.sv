@@ -668,21 +668,33 @@ module lrc_tag_read
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ring data only arrives for the beat at the head
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ring_data.valid |-> flight_valid && flight_head.source == SOURCE_RING);
 
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid && !r_ready |=> r_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      r_valid && !r_ready |=> r_valid && $stable(
       out_head
   ));
 
   // no interleaving: a new ID only after RLAST
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       r_take && !r_last |=> !r_valid || r_id == $past(
       r_id
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n) order_valid |-> order_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) order_valid |-> order_ready);
 `endif
 
 endmodule

@@ -681,17 +681,29 @@ module lrc_tag_table
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // a tag is never handed out twice
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rd_take_valid && !rd_take_phantom && !rd_take_np |-> !allocated[free_head]);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       np_take |-> !allocated[np_take_tag] && np_next_valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n) collect |-> !allocated[collect_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      collect |-> !allocated[collect_tag]);
 
   // a dropped copy never ends a tag or a quarantine
-  assert property (@(posedge clk) disable iff (!rst_n) rel_unfit |-> !slot_free[4]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rel_unfit |-> !slot_free[4]);
 
   // released data follows the previous release in the ring
   logic [RING_PTR_BITS-1:0] expected_pos;
@@ -706,16 +718,17 @@ module lrc_tag_table
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rel_take && rel_data && !rel_crs_retry |-> cpl_release.ring_pos == expected_pos);
 
   // records never overrun
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (record_tail - record_head) <= (RECORD_BITS + 1)'(RECORDS));
 
-  assert property (@(posedge clk) disable iff (!rst_n) reserved_dw <= RING_PTR_BITS'(RING_DW));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      reserved_dw <= RING_PTR_BITS'(RING_DW));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       r_consume_valid |-> allocated[r_consume_tag]);
 `endif
 

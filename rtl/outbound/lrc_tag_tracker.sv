@@ -326,12 +326,23 @@ module lrc_tag_tracker
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n)
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axi_resp.r_valid && !s_axi_req.r_ready |=> s_axi_resp.r_valid && $stable(
       s_axi_resp.r
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axi_resp.b_valid && !s_axi_req.b_ready |=> s_axi_resp.b_valid && $stable(
       s_axi_resp.b
   ));
@@ -352,14 +363,14 @@ module lrc_tag_tracker
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axi_resp.r_valid && s_axi_req.r_ready && s_axi_resp.r.last |-> reads_open != '0);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axi_resp.b_valid && s_axi_req.b_ready |-> writes_open != '0);
 
   // quarantined tags stay below the tag count
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       quarantine_count <= (TAG_INDEX_BITS + 1)'(CFG.num_tags));
 `endif
 

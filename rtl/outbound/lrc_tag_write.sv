@@ -504,29 +504,48 @@ module lrc_tag_write
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid && !b_ready |=> b_valid && $stable(
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      b_valid && !b_ready |=> b_valid && $stable(
       b_id
   ) && $stable(
       b_resp
   ));
 
   // a write finishes its W only after its ticket
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> order_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done_valid |-> order_valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !live[tail]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) accept |-> !live[tail]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match) && $onehot0(first));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
+      match
+  ) && $onehot0(
+      first
+  ));
 
   // the answer keeps AW order within its ID and is reported first when late
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       answer |-> live[answer_slot] && !waiting[answer_slot] &&
       (!expired[answer_slot] || reported[answer_slot]));
 
-  assert property (@(posedge clk) disable iff (!rst_n) consume_valid |-> tag_complete);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      consume_valid |-> tag_complete);
 
-  assert property (@(posedge clk) disable iff (!rst_n) pair |-> live[park_slot] && !has_tag[park_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pair |-> live[park_slot] && !has_tag[park_slot]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) timeout_event |-> !report_held);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      timeout_event |-> !report_held);
 `endif
 
 endmodule

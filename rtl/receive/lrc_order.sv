@@ -284,47 +284,65 @@ module lrc_order
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   posted_number_t outstanding_now;
   assign outstanding_now = posted_arrived - posted_retired;
 
   // retirements never pass what was handed on, nor hand-offs what arrived
-  assert property (@(posedge clk) disable iff (!rst_n || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
       (posted_left - posted_retired) <= outstanding_now);
-  assert property (@(posedge clk) disable iff (!rst_n || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
       write_retire |-> posted_left != posted_retired);
 
   // the posted queue never holds more than the window can number
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       outstanding_now < posted_number_t'(1 << (POSTED_NUMBER_BITS - 1)));
 
   // stamps never ahead of the posted count
   for (genvar slot = 0; slot < ARRIVALS; slot++) begin : g_stamp_check
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         arrival[slot].valid && arrival[slot].kind != ARRIVAL_POSTED |->
         (posted_arrived_next - arrival_stamp[slot].number) <= (posted_arrived_next - posted_retired));
   end
 
   // arrivals fill slot 0 first
-  assert property (@(posedge clk) disable iff (!rst_n) arrival[1].valid |-> arrival[0].valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      arrival[1].valid |-> arrival[0].valid);
 
   // handshakes hold until accepted
-  assert property (@(posedge clk) disable iff (!rst_n || drain.drain || drain.link_reset)
+  assert property (@(posedge clk)
+      disable iff (!rst_n || !reset_seen || drain.drain || drain.link_reset)
       write_valid && !write_ready |=> write_valid && $stable(
       write_request
   ));
-  assert property (@(posedge clk) disable iff (!rst_n || drain.drain || drain.link_reset)
+  assert property (@(posedge clk)
+      disable iff (!rst_n || !reset_seen || drain.drain || drain.link_reset)
       read_valid && !read_ready |=> read_valid && $stable(
       read_request
   ));
-  assert property (@(posedge clk) disable iff (!rst_n || drain.drain || drain.link_reset)
+  assert property (@(posedge clk)
+      disable iff (!rst_n || !reset_seen || drain.drain || drain.link_reset)
       cpl_release_valid && !cpl_release_ready |=> cpl_release_valid && $stable(
       cpl_release
   ));
 
   // pops only of valid heads
-  assert property (@(posedge clk) disable iff (!rst_n) posted_head_pop |-> posted_head_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) np_head_pop |-> np_head_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_head_pop |-> cpl_head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      posted_head_pop |-> posted_head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      np_head_pop |-> np_head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cpl_head_pop |-> cpl_head_valid);
 `endif
 
 endmodule

@@ -285,19 +285,31 @@ module lrc_rx_parse
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // one verdict per TLP: verdicts ride exactly on the stops
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> rx_verdict.valid == rx_stream.stop);
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rx_valid |-> rx_verdict.valid == rx_stream.stop);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_valid |-> $countones(
       seg_stop
   ) == $countones(
       rx_stream.stop
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rx_valid && rx_stream.start[1] |-> rx_stream.start[0]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rx_valid && rx_stream.stop[1] |-> rx_stream.stop[0]);
   // a TLP never outgrows the largest header, payload and digest
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       open |-> open_offset <= TLP_DW_BITS'(4 + 1024 + 1));
 `endif
 

@@ -268,21 +268,36 @@ module lrc_rx_queue
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   if (DEPTH < 8 || (1 << $clog2(DEPTH)) != DEPTH) begin : g_depth_check
     $error("lrc_rx_queue: DEPTH must be a power of two of at least 8");
   end
 
   // no queue overflow or underflow
-  assert property (@(posedge clk) disable iff (!rst_n || flush) COUNT_BITS'($countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
+      COUNT_BITS'($countones(
       push
   )) + count <= COUNT_BITS'(DEPTH) + COUNT_BITS'(pop_front));
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) push[1] |-> push[0]);
-  assert property (@(posedge clk) disable iff (!rst_n) front_count <= FRONT_COUNT_BITS'(FRONT));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push[1] |-> push[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      front_count <= FRONT_COUNT_BITS'(FRONT));
   // a read return always finds its RAM data
-  assert property (@(posedge clk) disable iff (!rst_n || flush) return_valid |-> |bank_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
+      return_valid |-> |bank_rvalid);
   // returns and direct pushes never meet
-  assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> to_front == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      return_valid |-> to_front == '0);
 `endif
 
 endmodule

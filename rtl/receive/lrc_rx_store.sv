@@ -608,26 +608,42 @@ module lrc_rx_store
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // credits never let the class queues overflow
-  assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(posted_count) + $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
+      32'(posted_count) + $countones(
       posted_push
   ) <= CFG.p_hdr_depth);
-  assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(np_count) + $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
+      32'(np_count) + $countones(
       np_push
   ) <= CFG.np_hdr_depth);
-  assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(cpl_count) + $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
+      32'(cpl_count) + $countones(
       cpl_push
   ) <= CFG.cpl_hdr_depth);
-  assert property (@(posedge clk) disable iff (!rst_n || flush) 32'(reject_count) + $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
+      32'(reject_count) + $countones(
       reject_push
   ) <= CFG.np_hdr_depth);
   // ECRC results are back for every TLP that needs one
   for (genvar slot = 0; slot < ARRIVALS; slot++) begin : g_ecrc_check
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
         event_q[slot].valid && event_q[slot].ecrc_check |-> ecrc_valid[event_q[slot].lane]);
   end
   // the order side pops only valid heads
-  assert property (@(posedge clk) disable iff (!rst_n) posted_head_pop |-> posted_head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      posted_head_pop |-> posted_head_valid);
 `endif
 
 endmodule

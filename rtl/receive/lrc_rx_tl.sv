@@ -607,6 +607,17 @@ module lrc_rx_tl
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // ring commit order: a commit ends inside the data appended since the last one
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring_check
     ring_ptr_t commit_span;
@@ -616,22 +627,23 @@ module lrc_rx_tl
     assign base_span   = ring_base[ring] - ring_committed_ptr[ring];
     assign open_span   = ring_wr_ptr[ring] - ring_committed_ptr[ring];
 
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
         ring_commit[ring] |-> commit_span <= ring_ptr_t'(ring_wr_count[ring]));
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
         ring_commit[ring] |-> base_span <= open_span);
   end
   // one verdict per TLP: at most two TLPs end in a beat
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid |-> $countones(
       {segment[2].stop, segment[1].stop, segment[0].stop}
   ) <= 2);
   // the completion ring never takes data that the tracker did not expect
   for (genvar seg = 0; seg < SEGMENTS; seg++) begin : g_expected_check
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         seg_append[seg][RING_CPL] |-> seg_expected[seg]);
   end
   // arrivals fill slot 0 first
-  assert property (@(posedge clk) disable iff (!rst_n) arrival[1].valid |-> arrival[0].valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      arrival[1].valid |-> arrival[0].valid);
 `endif
 
 endmodule

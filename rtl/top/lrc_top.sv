@@ -619,38 +619,49 @@ module lrc_top
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // Outbound subordinate
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!core_rst_n || !reset_seen)
       s_axi_resp.b_valid && !s_axi_req.b_ready |=> s_axi_resp.b_valid && $stable(
       s_axi_resp.b
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!core_rst_n || !reset_seen)
       s_axi_resp.r_valid && !s_axi_req.r_ready |=> s_axi_resp.r_valid && $stable(
       s_axi_resp.r
   ));
 
   // Inbound manager
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!core_rst_n || !reset_seen)
       m_axi_req.aw_valid && !m_axi_resp.aw_ready |=> m_axi_req.aw_valid && $stable(
       m_axi_req.aw
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!core_rst_n || !reset_seen)
       m_axi_req.w_valid && !m_axi_resp.w_ready |=> m_axi_req.w_valid && $stable(
       m_axi_req.w
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!core_rst_n || !reset_seen)
       m_axi_req.ar_valid && !m_axi_resp.ar_ready |=> m_axi_req.ar_valid && $stable(
       m_axi_req.ar
   ));
 
   // Link transmit
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!core_rst_n || !reset_seen)
       link_tx_valid && !link_tx_ready |=> link_tx_valid && $stable(
       link_tx
   ));
 
   // Nothing accepted in reset
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!reset_seen)
       !core_rst_n |-> !s_axi_resp.aw_ready && !s_axi_resp.w_ready && !s_axi_resp.ar_ready
                       && !apb_resp.pready && !link_tx_valid);
 `endif

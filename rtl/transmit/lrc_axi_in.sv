@@ -222,6 +222,17 @@ module lrc_axi_in
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic [15:0] bursts_owed;  // AW accepted minus W bursts finished
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -235,10 +246,13 @@ module lrc_axi_in
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !cpl_idle || !dma_cpl_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) running |-> m_axi_req.b_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) bursts_owed < 16'd64 || bursts_owed > 16'hFF00);
-  assert property (@(posedge clk) disable iff (!rst_n) manager_idle |-> !aw_valid && !ar_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !cpl_idle || !dma_cpl_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      running |-> m_axi_req.b_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      bursts_owed < 16'd64 || bursts_owed > 16'hFF00);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      manager_idle |-> !aw_valid && !ar_valid);
 `endif
 
 endmodule

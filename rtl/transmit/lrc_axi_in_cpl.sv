@@ -144,13 +144,26 @@ module lrc_axi_in_cpl
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && !cpl_ready && !flush |=>
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cpl_valid && !cpl_ready && !flush |=>
                    cpl_valid && $stable(
       cpl
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) step && !drop && !abort |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) step && !drop && !abort |->
                    chunk_length != '0 && chunk_length <= 7'd64);
-  assert property (@(posedge clk) disable iff (!rst_n) step && !drop && !abort && !last_chunk |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      step && !drop && !abort && !last_chunk |->
                    chunk_end[3:0] == 4'd0);
 `endif
 

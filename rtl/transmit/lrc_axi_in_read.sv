@@ -459,23 +459,38 @@ module lrc_axi_in_read
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ar_valid && !ar_ready |=> ar_valid && $stable(
       ar
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid && r_last |-> reads_open != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      r_valid && r_last |-> reads_open != '0);
   // a slot is never owned twice and only an owned slot is released
-  assert property (@(posedge clk) disable iff (!rst_n) cut |-> !slot_owned[alloc_slot]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cut |-> !slot_owned[alloc_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    release_valid |-> slot_owned[release_index] &&
                    !slot_done[release_index]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    drop_valid |-> slot_owned[drop_index] &&
                    !slot_done[drop_index]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    release_valid && drop_valid |-> release_slot != drop_slot);
-  assert property (@(posedge clk) disable iff (!rst_n) slots_used <= SLOT_COUNT_BITS'(SLOTS));
-  assert property (@(posedge clk) disable iff (!rst_n) r_write |-> track_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) piece_pop |-> piece_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      slots_used <= SLOT_COUNT_BITS'(SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) r_write |-> track_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) piece_pop |-> piece_valid);
 `endif
 
 endmodule

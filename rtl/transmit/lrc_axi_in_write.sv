@@ -524,19 +524,35 @@ module lrc_axi_in_write
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=> aw_valid && $stable(
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      aw_valid && !aw_ready |=> aw_valid && $stable(
       aw
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      w_valid && !w_ready |=> w_valid && $stable(
       w
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> writes_open != '0);
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> log_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> job_head.msi == (job_head.log[7:0] == 8'h00));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      b_valid |-> writes_open != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) b_valid |-> log_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      aw_load |-> job_head.msi == (job_head.log[7:0] == 8'h00));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    posted_ring_data.valid && reads_in_flight[RAM_READ_LATENCY-1] |-> line_count < LINE_COUNT_BITS'(LINE_DEPTH));
-  assert property (@(posedge clk) disable iff (!rst_n) line_pop |-> line_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> job_head.beats <= 7'd64 && job_head.beats != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) line_pop |-> line_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      aw_load |-> job_head.beats <= 7'd64 && job_head.beats != '0);
 
   // W bursts against the AWLEN of the AW loaded in the same order
   localparam int unsigned CHECK_DEPTH = 16;
@@ -571,10 +587,12 @@ module lrc_axi_in_write
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> check_in != check_out);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      w_fire |-> check_in != check_out);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    w_fire |-> w.last == (check_beats == check_length[check_out]));
-  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> check_in - check_out < 4'd15);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      aw_load |-> check_in - check_out < 4'd15);
 `endif
 
 endmodule

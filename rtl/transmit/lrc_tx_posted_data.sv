@@ -150,14 +150,27 @@ module lrc_tx_posted_data
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   if (BANK_BITS + 1 != POINTER_BITS) begin : g_lines_check
     $error("lrc_tx_posted_data: LINES must be a power of two");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) read |-> lines_ready != '0);
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> recent_valid && !read);
-  assert property (@(posedge clk) disable iff (!rst_n) stored <= COUNT_BITS'(LINES));
-  assert property (@(posedge clk) disable iff (!rst_n) !(bank_valid[0] && bank_valid[1]));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read |-> lines_ready != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      take |-> recent_valid && !read);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stored <= COUNT_BITS'(LINES));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(bank_valid[0] && bank_valid[1]));
 `endif
 
 endmodule

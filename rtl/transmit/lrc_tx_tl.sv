@@ -549,18 +549,32 @@ module lrc_tx_tl
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // credits consumed never pass the limit
   for (genvar c = 0; c < 3; c++) begin : g_credit_check
-    assert property (@(posedge clk) disable iff (!rst_n) grant[c] |-> credit_ok[c]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grant[c] |-> credit_ok[c]);
   end
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
-  assert property (@(posedge clk) disable iff (!rst_n) |grant |-> dl_state == DL_ACTIVE);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(grant));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      |grant |-> dl_state == DL_ACTIVE);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    np_valid && np_ready && !flush |-> np_tlp.sop && np_tlp.eop);
-  assert property (@(posedge clk) disable iff (!rst_n) grant[FC_NP] |-> !behind_posted(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      grant[FC_NP] |-> !behind_posted(
       np_head.stamp, p_dequeued, p_outstanding
   ) || np_cleared);
-  assert property (@(posedge clk) disable iff (!rst_n) p_outstanding == STAMP_BITS'(p_queue_count));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      p_outstanding == STAMP_BITS'(p_queue_count));
 
   // a posted TLP brings exactly ceil(length / 16) payload beats
   // A TLP cut or continued across a flush is not checked; the count starts
@@ -581,15 +595,15 @@ module lrc_tx_tl
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    p_beat && !p_resync && p_tlp.eop && hdr_has_data(
       p_hdr_now.fmt_type
   ) |-> 11'(p_beats_seen) == (hdr_length_dw(
       p_hdr_now.length
   ) - 11'd1) >> 4);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    p_beat && !(p_resync && !p_tlp.sop) |-> p_tlp.sop == (p_beats_seen == '0));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    dma_cpl_valid && !dma_cpl_ready |=> dma_cpl_valid && $stable(
       dma_cpl
   ));

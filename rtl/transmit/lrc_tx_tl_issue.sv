@@ -342,17 +342,31 @@ module lrc_tx_tl_issue
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) tlp_valid && !tlp_ready && !flush |=>
+  // Assertions wait for the first reset, because the state before it is random.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tlp_valid && !tlp_ready && !flush |=>
                    flush || (tlp_valid && $stable(
       tlp
   )));
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> out_count < OUT_COUNT_BITS'(OUT_DEPTH));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      push |-> out_count < OUT_COUNT_BITS'(OUT_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    last.valid && last.read && last.tlp.source == SOURCE_POSTED |-> posted_valid);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    last.valid && last.read && last.tlp.source == SOURCE_READ_BUFFER |->
                    read_buffer_data.valid);
-  assert property (@(posedge clk) disable iff (!rst_n) !(bypass && stage[STAGES-1].valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(bypass && stage[STAGES-1].valid));
 `endif
 
 endmodule
