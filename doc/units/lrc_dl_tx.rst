@@ -416,6 +416,11 @@ Known limitations
   is being disabled or is down.
 - The replay timer starts when the ending beat is issued by the packer, up to
   the output queue depth of cycles before it leaves ``link_tx``.
-- No ASAP7 timing run has been made for this unit yet. The packer stage is
-  its deepest path, from the loaded count through the beat layout to the read
-  pointer.
+- With the eight-line buffer the unit maps to 157,688 cells and 34,763.8 um2,
+  with +386.8 ps of register-to-register slack at the slow corner. This was
+  measured with the synthesis step and timing script of ``make synth`` run for
+  this unit alone. The deepest register path is the packer stage, from the
+  descriptor read pointer through the beat layout to the loaded count (28
+  levels). Unit ports miss on their own, from ``drain`` to ``tlp_ready``
+  (-501.9 ps, 10 levels) and from ``drain`` and ``settings`` to the buffer
+  pointers and the replay timer (25 to 26 levels).
