@@ -7,12 +7,13 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv lrc_ram.sv lrc_dl_tx_replay.sv lrc_dl_tx_replay_formal.sv --top lrc_dl_tx_replay_formal -G MIN_LENGTH=8
+read_slang -DFORMAL lrc_reset_seen.sv lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv lrc_ram.sv lrc_dl_tx_replay.sv lrc_dl_tx_replay_formal.sv --top lrc_dl_tx_replay_formal -G MIN_LENGTH=8
 prep -top lrc_dl_tx_replay_formal
 memory_map
 opt -fast
 
 [files]
+../../rtl/common/lrc_reset_seen.sv
 ../../rtl/lrc_pkg.sv
 ../../rtl/common/lrc_secded_pkg.sv
 ../../rtl/common/lrc_secded_enc.sv

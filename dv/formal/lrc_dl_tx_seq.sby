@@ -7,7 +7,7 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -DFORMAL lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv fakeram7_2048x39.sv lrc_ram.sv lrc_dl_tx_replay.sv lrc_dl_tx_seq_formal.sv --top lrc_dl_tx_seq_formal
+read_slang -DFORMAL lrc_reset_seen.sv lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv fakeram7_2048x39.sv lrc_ram.sv lrc_dl_tx_replay.sv lrc_dl_tx_seq_formal.sv --top lrc_dl_tx_seq_formal
 prep -top lrc_dl_tx_seq_formal
 cutpoint w:u_replay.u_index.rvalid w:u_replay.u_index.rdata w:u_replay.u_index.uncorrectable w:u_replay.u_index.ecc
 opt_clean
@@ -15,6 +15,7 @@ memory_map
 opt -fast
 
 [files]
+../../rtl/common/lrc_reset_seen.sv
 ../../rtl/lrc_pkg.sv
 ../../rtl/common/lrc_secded_pkg.sv
 ../../rtl/common/lrc_secded_enc.sv

@@ -10,13 +10,13 @@ HERE = Path(__file__).resolve().parent
 BUILD = REPO / "build" / "formal"
 
 PKG = ["rtl/lrc_pkg.sv"]
-FIFO = ["rtl/common/lrc_fifo.sv"]
+FIFO = ["rtl/common/lrc_reset_seen.sv", "rtl/common/lrc_fifo.sv"]
 RING = PKG + ["rtl/common/lrc_secded_pkg.sv", "rtl/common/lrc_secded_enc.sv", "rtl/common/lrc_secded_dec.sv",
-              "rtl/common/lrc_ram.sv", "rtl/common/lrc_ring.sv"]
+              "rtl/common/lrc_reset_seen.sv", "rtl/common/lrc_ram.sv", "rtl/common/lrc_ring.sv"]
 TAGS = PKG + FIFO + ["rtl/outbound/lrc_outbound_pkg.sv", "rtl/outbound/lrc_tag_table.sv"]
-ORDER = PKG + ["rtl/receive/lrc_receive_pkg.sv", "rtl/receive/lrc_order.sv"]
+ORDER = PKG + ["rtl/common/lrc_reset_seen.sv", "rtl/receive/lrc_receive_pkg.sv", "rtl/receive/lrc_order.sv"]
 REPLAY = PKG + ["rtl/common/lrc_secded_pkg.sv", "rtl/common/lrc_secded_enc.sv", "rtl/common/lrc_secded_dec.sv",
-                "rtl/common/lrc_ram.sv", "rtl/dl_tx/lrc_dl_tx_replay.sv"]
+                "rtl/common/lrc_reset_seen.sv", "rtl/common/lrc_ram.sv", "rtl/dl_tx/lrc_dl_tx_replay.sv"]
 
 # name, harness with its parameters, sources, cycles
 HARNESSES = [

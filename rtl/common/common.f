@@ -1,4 +1,5 @@
 lrc_rst_sync.sv
+lrc_reset_seen.sv
 lrc_fifo.sv
 lrc_secded_pkg.sv
 lrc_secded_enc.sv

@@ -309,16 +309,13 @@ module lrc_crc32_lane
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Assertions wait for the first reset, because the state before it is random.
   logic reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
 
   logic in_packet;  // a first beat was seen and its last beat not yet
   logic tail_closed;  // an earlier beat of the packet ended before DW 15

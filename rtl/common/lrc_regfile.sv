@@ -131,16 +131,28 @@ module lrc_regfile #(
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  logic reset_seen;
+
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
+
   if (WIDTH < 1 || DEPTH < 2) begin : g_size_check
     $error("lrc_regfile: WIDTH must be at least 1 and DEPTH at least 2");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({write, read}));
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> !$isunknown(write_addr));
-  assert property (@(posedge clk) disable iff (!rst_n) read |-> !$isunknown(read_addr));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown({write, read}));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write |-> !$isunknown(
+      write_addr
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read |-> !$isunknown(
+      read_addr
+  ));
   if (DEPTH != 2 ** ADDR_BITS) begin : g_address_range
-    assert property (@(posedge clk) disable iff (!rst_n) write |-> write_addr <= ADDR_BITS'(DEPTH - 1));
-    assert property (@(posedge clk) disable iff (!rst_n) read |-> read_addr <= ADDR_BITS'(DEPTH - 1));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write |-> write_addr <= ADDR_BITS'(DEPTH - 1));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read |-> read_addr <= ADDR_BITS'(DEPTH - 1));
   end
 `endif
 

@@ -357,16 +357,13 @@ module lrc_ring
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Assertions wait for the first reset, because the state before it is random.
   logic reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
 
   if (BYTES < 4 * BYTES_PER_BEAT || (1 << LINE_BITS) != LINES || LINES > 512) begin : g_size_check
     $error("lrc_ring: BYTES must be a power of two from 256 to 32768");

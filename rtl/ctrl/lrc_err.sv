@@ -541,16 +541,13 @@ module lrc_err
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Assertions wait for the first reset, because the state before it is random.
   logic reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
 
   a_link_reset_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain.link_reset |-> $past(

@@ -207,23 +207,31 @@ module lrc_id_order
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match));
+  logic reset_seen;
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> fill_ready);
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
 
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !live[in_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(match));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> fill_ready);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) accept |-> !live[in_slot]);
 
   // only the oldest entry of an ID leaves, and its successor is next in line
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> head[out_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> head[out_slot]);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       out_valid && out_has_next |-> live[out_next] && waiting[out_next] && id[out_next] == id[out_slot]);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       accept && link |-> id_tail[match_slot] && !has_next[match_slot]);
 
   for (genvar p = 0; p < PICKS; p++) begin : g_pick_check
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         (pick_candidates[p] & ~live) == '0 |-> $onehot0(
         pick_oldest[p]
     ));

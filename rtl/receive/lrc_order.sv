@@ -284,16 +284,13 @@ module lrc_order
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Assertions wait for the first reset, because the state before it is random.
   logic reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
 
   posted_number_t outstanding_now;
   assign outstanding_now = posted_arrived - posted_retired;

@@ -268,16 +268,13 @@ module lrc_rx_queue
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Assertions wait for the first reset, because the state before it is random.
   logic reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
 
   if (DEPTH < 8 || (1 << $clog2(DEPTH)) != DEPTH) begin : g_depth_check
     $error("lrc_rx_queue: DEPTH must be a power of two of at least 8");

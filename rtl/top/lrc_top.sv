@@ -625,16 +625,13 @@ module lrc_top
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Assertions wait for the first reset, because the state before it is random.
   logic reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(core_rst_n),
+      .seen (reset_seen)
+  );
 
   // Outbound subordinate
   assert property (@(posedge clk) disable iff (!core_rst_n || !reset_seen)

@@ -150,16 +150,13 @@ module lrc_tx_posted_data
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Assertions wait for the first reset, because the state before it is random.
   logic reset_seen;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
 
   if (BANK_BITS + 1 != POINTER_BITS) begin : g_lines_check
     $error("lrc_tx_posted_data: LINES must be a power of two");

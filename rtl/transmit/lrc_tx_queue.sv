@@ -133,22 +133,30 @@ module lrc_tx_queue #(
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
+  logic reset_seen;
+
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
+
   if (DEPTH < 2) begin : g_depth_check
     $error("lrc_tx_queue: DEPTH must be at least 2");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) count <= FULL_COUNT);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count <= FULL_COUNT);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    count == COUNT_BITS'(out_valid) + COUNT_BITS'(fetched) + stored);
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> count != FULL_COUNT);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_ready |-> count != FULL_COUNT);
 
   // overflow and underflow
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count != FULL_COUNT || pop);
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0);
-  assert property (@(posedge clk) disable iff (!rst_n) store |-> stored != FULL_COUNT);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push |-> count != FULL_COUNT || pop);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) store |-> stored != FULL_COUNT);
 
   // output stable while stalled
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       out_valid && !out_ready && !flush |=> out_valid && $stable(
       out_data
   ));

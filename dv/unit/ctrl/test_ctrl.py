@@ -12,6 +12,7 @@ from common.runner import run  # noqa: E402
 
 SOURCES = [
     "rtl/lrc_pkg.sv",
+    "rtl/common/lrc_reset_seen.sv",
     "rtl/ctrl/lrc_ctrl_pkg.sv",
     "rtl/ctrl/lrc_cfg.sv",
     "rtl/ctrl/lrc_regs.sv",

@@ -10,6 +10,7 @@ from common.runner import run  # noqa: E402
 
 SOURCES = [
     "rtl/lrc_pkg.sv",
+    "rtl/common/lrc_reset_seen.sv",
     "rtl/common/lrc_crc32_lane.sv",
     "rtl/common/lrc_dllp_crc.sv",
     "rtl/dl_rx/lrc_dl_rx_pkg.sv",

@@ -6,7 +6,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from common.runner import run  # noqa: E402
 
-FILES = ["lrc_pkg.sv", "common/lrc_fifo.sv"] + [
+FILES = ["lrc_pkg.sv", "common/lrc_reset_seen.sv", "common/lrc_fifo.sv"] + [
     f"outbound/{name}" for name in (Path(__file__).resolve().parents[3] / "rtl/outbound/outbound.f")
     .read_text().split()]
 

@@ -18,10 +18,10 @@ def test_order():
     run(toplevel="lrc_order_tb",
         test_module="cocotb_order",
         build_name="lrc_order",
-        sources=PACKAGES + ["rtl/receive/lrc_order.sv", "dv/unit/receive/lrc_order_tb.sv"])
+        sources=PACKAGES + ["rtl/common/lrc_reset_seen.sv", "rtl/receive/lrc_order.sv", "dv/unit/receive/lrc_order_tb.sv"])
 
 
-COMMON = ["rtl/common/lrc_secded_pkg.sv", "rtl/common/lrc_secded_enc.sv",
+COMMON = ["rtl/common/lrc_reset_seen.sv", "rtl/common/lrc_secded_pkg.sv", "rtl/common/lrc_secded_enc.sv",
           "rtl/common/lrc_secded_dec.sv", "rtl/common/lrc_ram.sv", "rtl/common/lrc_fifo.sv",
           "rtl/common/lrc_crc32_lane.sv", "rtl/common/lrc_ring.sv"]
 
