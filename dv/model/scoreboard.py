@@ -149,6 +149,17 @@ class OrderingScoreboard:
             return len(self.posted)
         return (len(self.posted), requester_id)
 
+    def arrival_stamp(self, header, ido_enabled):
+        """Stamp of a device read or a completion as it arrives.
+
+        IDO counts only when it is enabled and the TLP carries the attribute. A
+        read then follows the writes of its Requester ID, a completion those
+        whose Requester ID is its Completer ID.
+        """
+        if not (ido_enabled and header.ido):
+            return self.stamp()
+        return self.stamp(header.completer_id if header.is_cpl else header.requester_id)
+
     def host_aw(self, cycle, address, key=None):
         while self.next_issue < len(self.posted) and not self.posted[self.next_issue]["writes"]:
             self.next_issue += 1

@@ -31,6 +31,9 @@ OP_CYCLES = 60000                # cycle watchdog around one operation
 STALL_CYCLES = 30000             # no handshake anywhere for this long is a deadlock
 ERROR_TIMEOUT = 8000             # completion timeout in the error runs
 ALL_ONES = 0xFF
+RELAXED = 2                      # Attr[1]
+IDO = 4                          # Attr[2]
+IDO_RATE = 0.4                   # device TLPs that carry IDO, whether the root port honours it or not
 FATE_POINTS = dict(ur="cp_rand_cpl_ur", drop="cp_rand_timeout", poison="cp_rand_cpl_poisoned")
 ERROR_KINDS = ("BAD_TLP", "BAD_DLLP", "REPLAY_TIMEOUT", "REPLAY_ROLLOVER", "RECEIVER", "CORRECTED_INT",
                "DL_PROTOCOL", "SURPRISE_DOWN", "POISONED", "FC_PROTOCOL", "CPL_TIMEOUT", "COMPLETER_ABORT",
@@ -167,8 +170,7 @@ class Traffic:
             self._completion_on_wire(header, record)
             return
         if header.is_mem and not header.has_data:
-            ido = self.settings.ido
-            record.stamp = self.ordering.stamp(header.requester_id if ido else None)
+            record.stamp = self.ordering.arrival_stamp(header, self.settings.ido)
             return
         stamp = self.ordering.stamp()
         entry = self.ordering.posted_arrival(cycle, tlp, makes_write=action in ("write", "msi"))
@@ -190,9 +192,7 @@ class Traffic:
             self.counts["relaxed_cpl"] += 1
             mrd["relaxed_stamp"] = self.ordering.stamp()
             return
-        ido = self.settings.ido
-        stamp = self.ordering.stamp(header.completer_id if ido else None)
-        mrd["stamp"] = stamp
+        mrd["stamp"] = self.ordering.arrival_stamp(header, self.settings.ido)
 
     # HOST SIDE
     def on_aw(self, cycle, write):
@@ -303,6 +303,7 @@ class RandomRun:
         self.dut = dut
         self.settings = settings
         self.rng = random.Random(settings.seed)
+        self.ido_rng = random.Random(settings.seed * 17)    # IDO draws, apart from the stimulus stream
         self.tb = Testbench(dut, seed=settings.seed)
         self.cover = CoverRecord(self.tb)
         # The AXI and PCIe models log every transfer, which takes longer than the simulation.
@@ -408,7 +409,8 @@ class RandomRun:
             self.tags.time_out(self.tb.cycle, request.tag)
             due = self.tb.cycle + ERROR_TIMEOUT + 2000
             late = True
-        attr = 2 if rng.random() < self.settings.relaxed_rate else 0
+        attr = RELAXED if rng.random() < self.settings.relaxed_rate else 0
+        attr |= self.ido_attribute()
         if fate == "ur":
             traffic.counts["cpl_ur"] += record_counts
             tlps = [cpl_tlp(request.requester_id, request.tag, b"", completer_id=COMPLETER_ID, status=CPL_UR,
@@ -436,6 +438,9 @@ class RandomRun:
             heapq.heappush(self.answers, (due + index, self.answer_order, tlp,
                                           (mrd, late) if mrd is not None else None, final))
             self.answer_order += 1
+
+    def ido_attribute(self):
+        return IDO if self.ido_rng.random() < IDO_RATE else 0
 
     async def _device_side(self):
         tb = self.tb
@@ -641,10 +646,11 @@ class RandomRun:
             passed = traffic.ordering.completion_to_r(request.first_cycle, head["stamp"])
             traffic.ordered("cp_rand_r_order", request.first_cycle, head["stamp"], passed)
             traffic.counts["ordered_checks"] += 1
-        if stamps:
-            last = max(stamps, key=lambda s: s[0] if isinstance(s, tuple) else s)
-            final = traffic.ordering.completion_to_r(request.done_cycle, last)
-            traffic.ordered("cp_rand_r_order", request.done_cycle, last, final)
+
+        # A stamp with IDO does not cover an earlier one without, so the last R is checked against each
+        for stamp in dict.fromkeys(stamps):
+            final = traffic.ordering.completion_to_r(request.done_cycle, stamp)
+            traffic.ordered("cp_rand_r_order", request.done_cycle, stamp, final)
             passed = passed and final
 
         # A relaxed completion whose R came before the B of a device write that arrived ahead of it
@@ -685,7 +691,7 @@ class RandomRun:
                 if (address % 4096) + size > 4096:
                     address -= (address % 4096) + size - 4096
                 data = bytes(rng.randrange(256) for _ in range(size))
-                attr = 2 if rng.random() < 0.3 else 0
+                attr = (RELAXED if rng.random() < 0.3 else 0) | self.ido_attribute()
                 raw = mwr_tlp(address, data, requester_id=rid, attr=attr, ep=int(kind == "poisoned"))
                 action, kind_reported = self.inbound.classify(raw)
                 if kind_reported:
@@ -713,7 +719,7 @@ class RandomRun:
                             if base <= a < base + REGION}
                 traffic.counts["msi"] += 1
                 raw = mwr_tlp(MSI_ADDRESS + 4 * thread, (0x40 + traffic.counts["msi"]).to_bytes(4, "little"),
-                              requester_id=rid)
+                              requester_id=rid, attr=self.ido_attribute())
                 traffic.host_memory.write(enabled_bytes(raw))
                 tb.port.send_direct(raw, info=snapshot)
             else:
@@ -728,7 +734,8 @@ class RandomRun:
     async def device_read(self, traffic, thread, rid, tag, address, size):
         tb = self.tb
         tag_value = tag % 256
-        raw = mrd_tlp(address, size, requester_id=rid, tag=tag_value, attr=2 if self.rng.random() < 0.3 else 0)
+        attr = (RELAXED if self.rng.random() < 0.3 else 0) | self.ido_attribute()
+        raw = mrd_tlp(address, size, requester_id=rid, tag=tag_value, attr=attr)
         action, kind_reported = self.inbound.classify(raw)
         if kind_reported:
             self.expect.expect(kind_reported)

@@ -234,6 +234,24 @@ def test_ido_stamp_follows_only_its_requester():
     assert len(board.errors) == 1
 
 
+def test_ido_needs_the_enable_and_the_attribute():
+    board = OrderingScoreboard()
+    board.posted_arrival(1, mwr_tlp(0x1000, bytes(64), requester_id=0x0100, attr=4))
+    board.posted_arrival(2, mwr_tlp(0x2000, bytes(64), requester_id=0x0101))
+    read = decode(mrd_tlp(0x3000, 64, requester_id=0x0101, attr=4))
+    plain_read = decode(mrd_tlp(0x3000, 64, requester_id=0x0101))
+    completion = decode(cpl_tlp(0x0000, 5, bytes(4), completer_id=0x0101, attr=4))
+    assert board.arrival_stamp(read, ido_enabled=True) == (2, 0x0101)
+    assert board.arrival_stamp(completion, ido_enabled=True) == (2, 0x0101)
+    assert board.arrival_stamp(read, ido_enabled=False) == 2
+    assert board.arrival_stamp(plain_read, ido_enabled=True) == 2
+    board.host_aw(10, 0x1000, key="a")
+    board.host_aw(11, 0x2000, key="b")
+    board.host_b(20, "b")
+    assert board.device_ar(21, board.arrival_stamp(read, ido_enabled=True))
+    assert not board.device_ar(21, board.arrival_stamp(plain_read, ido_enabled=True))
+
+
 def test_write_bytes_once_in_order():
     board = WriteByteScoreboard("bytes")
     board.expect("w0", {0x10: 1, 0x11: 2})
