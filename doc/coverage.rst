@@ -382,7 +382,30 @@ made with the ``read_cover_points`` and ``cover_hits`` functions of
 ``scripts/coverage.py``. The script itself stopped before its table with status
 2, because ``lrc_regfile.sv`` has procedural code and no testbench instantiates
 it yet. 42 of the 43 points were hit by their own test. ``cp_rand_ido`` was hit
-by no run, because the random tests never set the IDO attribute on a device
-TLP, so ``lrc_order`` never orders by requester ID (KI-28). The line and branch
-figures of that partial run mean nothing for the whole design and are not
-given.
+by no run, because the random tests did not yet set the IDO attribute on a
+device TLP. The line and branch figures of that partial run mean nothing for
+the whole design and are not given.
+
+Once the device set the IDO attribute on some of its writes, MSIs, reads and
+completions, the 16 random tests were run again with ``LRC_COVERAGE=1`` and all
+passed. ``scripts/coverage.py`` again stopped with status 2 on
+``lrc_regfile.sv``, so the rows below come from the same two functions over
+the 16 data files. IDO is enabled on seeds 11 and 37 only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - ``cp_rand_ido`` hits
+   * - ``random_traffic_s11``
+     - 43
+   * - ``random_traffic_s37``
+     - 18
+   * - ``random_errors_s11``, ``random_errors_s37``
+     - 15, 6
+   * - ``random_request_errors_s11``, ``random_request_errors_s37``
+     - 10, 1
+   * - ``random_reset_s11``, ``random_reset_s37``
+     - 29, 13
+
+Every other ``cp_rand_*`` point was hit by its own test in the same runs.

@@ -414,11 +414,14 @@ coverage notes describe.
    * - ``random_traffic_s11`` .. ``random_traffic_s41``
      - Four CPU and three device threads with random sizes, alignments,
        backpressure on every channel and the link, and MPS, strict mode, IDO,
-       RO and 10-bit tags drawn per seed. Device and host bytes are checked
-       against the model, every MMIO byte is delivered once and in order,
-       every device write is issued once in arrival order, R, AR, MSI and
-       INTx follow the B they wait for, completions to device reads stay
-       behind earlier MMIO writes, and a progress watchdog runs
+       RO and 10-bit tags drawn per seed. On every seed the device sets the
+       IDO attribute on some of its writes, MSIs, reads and completions, and
+       the model lets a read or completion pass another requester's write
+       only when IDO is enabled and the TLP carries the attribute. Device and
+       host bytes are checked against the model, every MMIO byte is delivered
+       once and in order, every device write is issued once in arrival order,
+       R, AR, MSI and INTx follow the B they wait for, completions to device
+       reads stay behind earlier MMIO writes, and a progress watchdog runs
      - ``cp_rand_raw``, ``cp_rand_r_order``, ``cp_rand_ar_order``,
        ``cp_rand_msi_order``, ``cp_rand_intx_order``, ``cp_rand_cpl_split``,
        ``cp_rand_cpl_ro``, ``cp_rand_cpl_behind_mmio``, ``cp_rand_ido``,
@@ -695,14 +698,6 @@ an expected failure at the time of writing, except
      - A write is not answered before its TLP has a tag, so that it never
        reaches the device after its SLVERR. The quarantine limit or the
        timeout storm starts the drain.
-   * - KI-28
-     - ``cp_rand_ido`` is never hit, so ``make coverage`` misses its target.
-       The random tests enable IDO in Device Control 2 on two seeds but never
-       set the IDO attribute on a device TLP, and ``lrc_order`` applies
-       ID-based ordering only to TLPs that carry it. No random check sees a
-       device read or completion pass another requester's write.
-     - The random device threads must set the IDO attribute on some
-       requests and the device model on some completions. Not done.
    * - KI-29
      - ``make synth`` has not completed. The speed script did not finish
        ``lrc_tx_tl`` in 40 minutes, ``lrc_tag_tracker`` was stopped in ABC
