@@ -43,6 +43,12 @@ after the entry's number retires, and a hit on a met entry returns the current
 retired number, so every stamp lies between the retired and the arrived
 number.
 
+Stamps are formed from the registered table and counters, so the table
+update of the cycle is not on the stamp path. The effect of a posted arrival
+in slot 0 on slot 1 (the next number, a refreshed entry of the same ID, or the
+entry it replaces) is worked out beside the lookup. The path from ``arrival``
+to ``arrival_stamp`` is therefore a 16-bit ID compare and a few selects.
+
 A stamp is met when it is not in the window of numbers that arrived but have
 not retired: ``stamp - retired`` is zero or larger than ``arrived - retired``.
 A stamp so old that it aliases back into the window only delays its entry

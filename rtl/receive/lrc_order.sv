@@ -78,9 +78,7 @@ module lrc_order
 
   always_comb begin
     logic found;
-    logic use_ido;
     found = 1'b0;
-    use_ido = 1'b0;
     ido_table_next = ido_table;
     for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
       if (ido_table[entry].number == posted_retired) begin
@@ -89,40 +87,74 @@ module lrc_order
     end
     ido_replace_next = ido_replace;
     posted_arrived_next = posted_arrived;
-    arrival_stamp = '0;
 
     for (int slot = 0; slot < ARRIVALS; slot++) begin
-      if (arrival[slot].valid) begin
+      if (arrival[slot].valid && arrival[slot].kind == ARRIVAL_POSTED) begin
         found = 1'b0;
-        if (arrival[slot].kind == ARRIVAL_POSTED) begin
-          posted_arrived_next = posted_arrived_next + 1'b1;
-          for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
-            if (ido_table_next[entry].valid && ido_table_next[entry].id == arrival[slot].id) begin
-              ido_table_next[entry].number = posted_arrived_next;
-              ido_table_next[entry].met = 1'b0;
-              found = 1'b1;
-            end
+        posted_arrived_next = posted_arrived_next + 1'b1;
+        for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
+          if (ido_table_next[entry].valid && ido_table_next[entry].id == arrival[slot].id) begin
+            ido_table_next[entry].number = posted_arrived_next;
+            ido_table_next[entry].met = 1'b0;
+            found = 1'b1;
           end
-          if (!found) begin
-            ido_table_next[ido_replace_next] = '{
-                valid: 1'b1,
-                met: 1'b0,
-                id: arrival[slot].id,
-                number: posted_arrived_next
-            };
-            ido_replace_next = (ido_replace_next == TABLE_INDEX_BITS'(TABLE_ENTRIES - 1)) ?
-                '0 : ido_replace_next + 1'b1;
-          end
-        end else begin
-          use_ido = arrival[slot].ido && ((arrival[slot].kind == ARRIVAL_NP) ?
-              settings.ido_request_enable : settings.ido_completion_enable);
-          arrival_stamp[slot].stamped = !(arrival[slot].kind == ARRIVAL_CPL && arrival[slot].ro);
-          arrival_stamp[slot].number = posted_arrived_next;
-          if (use_ido) begin
+        end
+        if (!found) begin
+          ido_table_next[ido_replace_next] = '{
+              valid: 1'b1,
+              met: 1'b0,
+              id: arrival[slot].id,
+              number: posted_arrived_next
+          };
+          ido_replace_next = (ido_replace_next == TABLE_INDEX_BITS'(TABLE_ENTRIES - 1)) ?
+              '0 : ido_replace_next + 1'b1;
+        end
+      end
+    end
+  end
+
+  // STAMPS
+  // Stamps are taken from the registered table and counters, with the effect
+  // of a posted arrival in slot 0 on slot 1 worked out beside the lookup, so
+  // the stamp does not wait for the table update. A met entry, or one whose
+  // number retires in this cycle, stamps with the retired number.
+  logic [ARRIVALS-1:0][TABLE_ENTRIES-1:0] table_hit;
+  posted_number_t [TABLE_ENTRIES-1:0] entry_stamp;
+  logic slot0_posted;
+  logic same_id;
+
+  assign slot0_posted = arrival[0].valid && arrival[0].kind == ARRIVAL_POSTED;
+  assign same_id = arrival[0].id == arrival[1].id;
+
+  always_comb begin
+    for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
+      entry_stamp[entry] = ido_table[entry].met ? posted_retired : ido_table[entry].number;
+      for (int slot = 0; slot < ARRIVALS; slot++) begin
+        table_hit[slot][entry] = ido_table[entry].valid && ido_table[entry].id == arrival[slot].id;
+      end
+    end
+  end
+
+  always_comb begin
+    arrival_stamp = '0;
+    for (int slot = 0; slot < ARRIVALS; slot++) begin
+      posted_number_t overall;
+      logic use_ido;
+      logic replaced;
+      overall = (slot == 1 && slot0_posted) ? posted_arrived + 1'b1 : posted_arrived;
+      use_ido = arrival[slot].ido && ((arrival[slot].kind == ARRIVAL_NP) ?
+          settings.ido_request_enable : settings.ido_completion_enable);
+      replaced = slot == 1 && slot0_posted && table_hit[0] == '0 && table_hit[1][ido_replace];
+      if (arrival[slot].valid && arrival[slot].kind != ARRIVAL_POSTED) begin
+        arrival_stamp[slot].stamped = !(arrival[slot].kind == ARRIVAL_CPL && arrival[slot].ro);
+        arrival_stamp[slot].number  = overall;
+        if (use_ido && !replaced) begin
+          if (slot == 1 && slot0_posted && same_id) begin
+            arrival_stamp[slot].number = overall;
+          end else begin
             for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
-              if (ido_table_next[entry].valid && ido_table_next[entry].id == arrival[slot].id) begin
-                arrival_stamp[slot].number = ido_table_next[entry].met ?
-                    posted_retired : ido_table_next[entry].number;
+              if (table_hit[slot][entry]) begin
+                arrival_stamp[slot].number = entry_stamp[entry];
               end
             end
           end
