@@ -149,9 +149,9 @@ Latency
 -------
 
 A head that is valid in cycle n and whose rule holds is on its output port in
-cycle n+1. With lrc_rx_tl this gives three cycles from the beat that carries a
+cycle n+1. With lrc_rx_tl this gives four cycles from the beat that carries a
 completion's verdict to ``cpl_release_valid``, within the receive budget of
-lrc_rx_tl 2 and lrc_order 1. A retirement in cycle n can release a stamped
+lrc_rx_tl 3 and lrc_order 1. A retirement in cycle n can release a stamped
 head in cycle n+1, on the port in cycle n+2.
 
 Drain

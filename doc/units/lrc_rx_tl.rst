@@ -13,15 +13,16 @@ Source files are listed in ``rtl/receive/receive.f``:
 
 - ``lrc_receive_pkg.sv``: types shared with lrc_order (arrivals, stamps, queue entries).
 - ``lrc_rx_parse.sv``: decode stage, header gathering, completion lookups, ECRC lanes.
+- ``lrc_rx_header.sv``: check stage, header decode and checks, credit checks, payload placement.
 - ``lrc_rx_check.sv``: header checks of one TLP.
-- ``lrc_rx_tl.sv``: top, commit stage, rings, arrivals, credit checks.
+- ``lrc_rx_tl.sv``: top, commit stage, ring write stage, rings, arrivals.
 - ``lrc_rx_store.sv``: buffer stage, class queues, UR and CA completions, error messages, allocated credits.
 - ``lrc_rx_queue.sv``: header queue with two pushes a cycle.
 
 Pipeline
 --------
 
-We run three stages, each one cycle long.
+We run five stages, each one cycle long.
 
 .. list-table::
    :header-rows: 1
@@ -33,20 +34,37 @@ We run three stages, each one cycle long.
      - Splits the beat into the TLP carried from the previous beat and the two
        that may start in it, pairs stops and verdicts with them, gathers the
        header DWs (holding a straddling header), drives ``cpl_lookup`` for every
-       completion header that completes, and feeds the ECRC lanes. Registered.
+       completion header that completes, and feeds the ECRC lanes.
+   * - check
+     - Decodes the headers, runs the header checks, takes ``cpl_match``,
+       checks the credits, and works out each TLP's ring and payload DWs and its place in
+       the packed append of each ring.
    * - commit
-     - Checks the headers, takes ``cpl_match``, places the payload DWs, appends
-       them to the rings, commits or rolls back, checks credits, reports
+     - Checks the room of each ring against copies of its pointers, decides
+       rollback, append and commit, gives each TLP its ring position, reports
        arrivals to lrc_order and pushes completions with their stamps.
+   * - ring write
+     - Rotates each TLP's payload into place and hands the append, commit and
+       rollback to the rings, which rotate the line by the write offset and
+       write the SRAM.
    * - buffer
      - Takes the ECRC results, pushes posted, non-posted, UR/CA and error
        message entries, marks completions that failed ECRC, and reports errors.
 
-A completion is in the completion queue, visible to lrc_order, two cycles
-after the beat that carries its verdict, and on ``cpl_release`` one cycle
-later. ``test_completion_latency`` checks the three cycles. Posted and
-non-posted entries become visible one cycle later than completions, because
-they wait for the ECRC result. That adds nothing to any latency budget.
+Every stage is registered. A completion is in the completion queue, visible
+to lrc_order, three cycles after the beat that carries its verdict, and on
+``cpl_release`` one cycle later. ``test_completion_latency`` checks the four
+cycles. Posted and non-posted entries become visible one cycle later than
+completions, because they wait for the ECRC result.
+
+The stream and its verdicts reach the unit in the same cycle, so the check
+stage adds one cycle to the completion path. It cannot be hidden behind the
+LCRC check of lrc_dl_rx unless that unit hands the stream over a cycle before
+the verdicts.
+
+The ring write of a beat lands one cycle after its commit decision. Its
+completions reach lrc_tag_tracker one cycle after that, so the data is in the
+SRAM before the tracker can read it.
 
 Decode
 ------
@@ -81,6 +99,12 @@ or a surplus DW is never written. Payloads of the TLPs in a beat are packed
 from DW 0 in arrival order into one append per ring and cycle.
 
 The ring applies rollback, then the append, then the commit, in one cycle.
+The commit stage makes these decisions and the ring write stage applies
+them. The commit stage keeps its own copies of the write and committed
+pointers and checks the room itself, against the free pointer registered one
+cycle earlier. The free pointer only moves forward, so a ring never refuses
+an append that the commit stage let through, and the arrivals of a beat do
+not wait for the ring.
 
 - Only the carried TLP can own uncommitted data when a beat begins. Rollback
   is issued when that TLP is not kept (bad verdict, failed check) or when
@@ -88,9 +112,11 @@ The ring applies rollback, then the append, then the commit, in one cycle.
   is appended in the same cycle.
 - A TLP that starts and ends in the beat and is not kept is never appended.
 - The commit pointer is the end of the last kept TLP of the beat.
-- The ring refuses an append that would pass its free pointer. Every TLP with
-  DWs in a refused append is dropped as ``ERR_RX_OVERFLOW``, including a TLP
-  that continues into later beats. No commit ends in a refused append.
+- An append that would pass the free pointer is refused. Every TLP with DWs
+  in a refused append is dropped as ``ERR_RX_OVERFLOW``, including a TLP that
+  continues into later beats. No commit ends in a refused append. Whether the
+  carried TLP lost data in an earlier beat is known only in the commit stage,
+  so the check stage prepares the packing both with and without it.
 
 So uncommitted data never passes a ring's read pointer and committed data is
 never overwritten. The queue entry of each TLP carries the ring position of
@@ -401,6 +427,8 @@ Assertions
 - No queue overflows, and pops are made only of valid heads.
 - A commit ends inside the data appended since the committed pointer, and the
   rings check pointer order themselves.
+- The rings never refuse an append, and their pointers follow the commit
+  stage's copies one cycle later.
 - Every TLP that needs an ECRC result has one in the buffer stage.
 - The completion ring takes data only of expected completions.
 
@@ -427,7 +455,7 @@ exceeds them on purpose. The tests are:
 - the malformed, unsupported, poisoned, ECRC and message cases, and Bus
   Master Enable clear;
 - a receiver overflow past the posted header credits;
-- the three-cycle completion latency;
+- the four-cycle completion latency;
 - drain and ``link_reset`` in mid-traffic, then traffic again;
 - expected completions beyond the completion ring's space;
 - a DMA write, Assert_INTx, a completion, an MSI and Deassert_INTx through
@@ -448,10 +476,8 @@ exceeds them on purpose. The tests are:
 Limits
 ------
 
-- The commit stage runs the ring room check, the action, lrc_order's stamp
-  lookup and the completion queue write in one cycle, and the decode stage
-  drives ``cpl_lookup`` straight from the stream inputs. Neither path has
-  been timed yet.
+- The stream and its verdicts arrive together, so the check stage lengthens
+  the completion path by one cycle (see Pipeline).
 - Queue entries hold the whole decoded header, which makes the queue RAMs
   wider than they need to be.
 - Vendor-defined Type 1 messages are reported as unsupported like other

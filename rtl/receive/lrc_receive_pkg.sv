@@ -120,6 +120,39 @@ package lrc_receive_pkg;
     logic [15:0]   source_id;
   } message_entry_t;
 
+  // ===========================================================================
+  // CHECK STAGE
+  // ===========================================================================
+  localparam int unsigned RINGS = 2;
+  localparam int unsigned RING_POSTED = 0;
+  localparam int unsigned RING_CPL = 1;
+
+  // One TLP's part of a beat after its header checks
+  typedef struct packed {
+    logic             live;             // present in a beat that is not flushed
+    logic             stop;
+    logic             good;             // stops here with a good verdict
+    logic             from_ctx;         // header decoded in an earlier beat
+    tlp_hdr_t         hdr;
+    hdr_wire_t        hdr_wire;
+    check_t           check;
+    logic             expected;
+    logic             bad_length;
+    logic             credit_overflow;
+    logic             drop;             // ends here and is not kept, ring refusals aside
+    logic [RINGS-1:0] ring;             // header routes the payload to this ring
+    logic [4:0]       pay_pos;
+    logic [4:0]       pay_count;
+    logic [1:0]       lane;
+  } decoded_t;
+
+  // Payload DWs of each TLP in one ring append, packed from DW 0
+  typedef struct packed {
+    logic [SEGMENTS-1:0]      append;
+    logic [SEGMENTS-1:0][4:0] ahead;    // DWs of the TLPs ahead of it
+    logic [SEGMENTS-1:0][4:0] through;  // the same, with its own
+  } ring_plan_t;
+
   // A TLP that ended with a good verdict, handed to the buffer stage
   typedef struct packed {
     logic       valid;

@@ -60,11 +60,6 @@ module lrc_rx_tl
     input  logic                            order_idle
 );
 
-  localparam int unsigned RING_POSTED = 0;
-  localparam int unsigned RING_CPL = 1;
-  localparam int unsigned RINGS = 2;
-
-
   logic flush;
   assign flush = drain.drain || drain.link_reset;
 
@@ -74,8 +69,8 @@ module lrc_rx_tl
   logic                    beat_valid;
   beat_t                   beat_data;
   segment_t [SEGMENTS-1:0] segment;
-  logic     [   LANES-1:0] ecrc_valid;
-  logic     [   LANES-1:0] ecrc_good;
+  logic     [   LANES-1:0] lane_valid;
+  logic     [   LANES-1:0] lane_good;
 
   // The parser keeps following packet boundaries through a drain, because
   // lrc_dl_rx still ends a TLP that had started. Only link_reset clears it.
@@ -90,239 +85,257 @@ module lrc_rx_tl
       .beat_valid(beat_valid),
       .beat_data (beat_data),
       .segment   (segment),
-      .ecrc_valid(ecrc_valid),
-      .ecrc_good (ecrc_good)
+      .ecrc_valid(lane_valid),
+      .ecrc_good (lane_good)
   );
 
   // ===========================================================================
-  // CARRIED TLP CONTEXT
-  // ===========================================================================
-  logic                     ctx_valid;
-  tlp_hdr_t                 ctx_hdr;
-  hdr_wire_t                ctx_wire;
-  check_t                   ctx_check;
-  logic                     ctx_expected;
-  logic                     ctx_overflow;
-  ring_ptr_t                ctx_ring_pos;
-
-  // ===========================================================================
-  // HEADER CHECKS
-  // ===========================================================================
-  tlp_hdr_t  [SEGMENTS-1:0] seg_hdr;
-  hdr_wire_t [SEGMENTS-1:0] seg_wire;
-  check_t    [SEGMENTS-1:0] seg_new_check;
-  check_t    [SEGMENTS-1:0] seg_check;
-  logic      [SEGMENTS-1:0] seg_expected;
-  logic      [SEGMENTS-1:0] seg_overflowed;
-  logic      [SEGMENTS-1:0] seg_from_ctx;
-
-  for (genvar seg = 0; seg < SEGMENTS; seg++) begin : g_check
-    tlp_hdr_t new_hdr;
-    assign new_hdr = hdr_decode(segment[seg].hdr_wire);
-
-    lrc_rx_check u_check (
-        .settings(settings),
-        .hdr     (new_hdr),
-        .check   (seg_new_check[seg])
-    );
-
-    assign seg_from_ctx[seg] = seg == SEG_CARRY && !segment[seg].hdr_event;
-
-    always_comb begin
-      if (seg_from_ctx[seg]) begin
-        seg_hdr[seg] = ctx_hdr;
-        seg_wire[seg] = ctx_wire;
-        seg_check[seg] = ctx_check;
-        seg_expected[seg] = ctx_expected;
-        seg_overflowed[seg] = ctx_overflow;
-      end else begin
-        seg_hdr[seg] = new_hdr;
-        seg_wire[seg] = segment[seg].hdr_wire;
-        seg_check[seg] = seg_new_check[seg];
-        seg_expected[seg] = cpl_match[segment[seg].lookup_slot].expected;
-        seg_overflowed[seg] = 1'b0;
-        if (segment[seg].short_tlp) begin
-          seg_check[seg].action = ACT_DROP;
-          seg_check[seg].err_valid = 1'b1;
-          seg_check[seg].err_kind = ERR_MALFORMED;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // PAYLOAD PLACEMENT
-  // ===========================================================================
-  logic [SEGMENTS-1:0][RINGS-1:0] seg_ring;  // header routes the payload to this ring
-  logic [SEGMENTS-1:0][      4:0] pay_pos;
-  logic [SEGMENTS-1:0][      4:0] pay_count;
-  logic [SEGMENTS-1:0]            seg_live;
-
-  always_comb begin
-    for (int seg = 0; seg < SEGMENTS; seg++) begin
-      logic [TLP_DW_BITS-1:0] hdr_end;
-      logic [TLP_DW_BITS-1:0] pay_end;
-      logic [TLP_DW_BITS-1:0] beat_end;
-      logic [TLP_DW_BITS-1:0] low;
-      logic [TLP_DW_BITS-1:0] high;
-      seg_live[seg] = beat_valid && segment[seg].present;
-      seg_ring[seg] = '0;
-      if (seg_check[seg].action inside {ACT_POSTED_WRITE, ACT_POSTED_DROP}) begin
-        seg_ring[seg][RING_POSTED] = 1'b1;
-      end
-      if (seg_check[seg].action == ACT_CPL && seg_expected[seg] &&
-          seg_check[seg].payload_dws != '0) begin
-        seg_ring[seg][RING_CPL] = 1'b1;
-      end
-      hdr_end = TLP_DW_BITS'(seg_check[seg].hdr_dws);
-      pay_end = hdr_end + seg_check[seg].payload_dws;
-      beat_end = segment[seg].offset + TLP_DW_BITS'(segment[seg].count);
-      low = (segment[seg].offset > hdr_end) ? segment[seg].offset : hdr_end;
-      high = (beat_end < pay_end) ? beat_end : pay_end;
-      pay_count[seg] = (high > low) ? 5'(high - low) : '0;
-      pay_pos[seg] = segment[seg].first_pos + 5'(low - segment[seg].offset);
-    end
-  end
-
-  // ===========================================================================
-  // VERDICTS AND CREDIT CHECKS
+  // CHECK STAGE
   // ===========================================================================
   logic [7:0] p_hdr_alloc;
   logic [11:0] p_data_alloc;
   logic [7:0] np_hdr_alloc;
   logic [11:0] np_data_alloc;
-  logic [7:0] p_hdr_received;
-  logic [11:0] p_data_received;
-  logic [7:0] np_hdr_received;
-  logic [11:0] np_data_received;
-  logic [7:0] p_hdr_received_next;
-  logic [11:0] p_data_received_next;
-  logic [7:0] np_hdr_received_next;
-  logic [11:0] np_data_received_next;
+  logic check_valid;
+  beat_t check_data;
+  decoded_t [SEGMENTS-1:0] decoded;
+  ring_plan_t [1:0][RINGS-1:0] plan;
+  logic header_ctx_valid;
 
-  logic [SEGMENTS-1:0] seg_good;  // stops here with a good verdict
-  logic [SEGMENTS-1:0] seg_bad_length;
-  logic [SEGMENTS-1:0] seg_credit_overflow;
-  logic [SEGMENTS-1:0] seg_drop;  // ends here and is not kept, whatever the rings do
+  lrc_rx_header u_header (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .settings     (settings),
+      .flush        (flush),
+      .link_reset   (drain.link_reset),
+      .beat_valid   (beat_valid),
+      .beat_data    (beat_data),
+      .segment      (segment),
+      .cpl_match    (cpl_match),
+      .p_hdr_alloc  (p_hdr_alloc),
+      .p_data_alloc (p_data_alloc),
+      .np_hdr_alloc (np_hdr_alloc),
+      .np_data_alloc(np_data_alloc),
+      .check_valid  (check_valid),
+      .check_data   (check_data),
+      .decoded      (decoded),
+      .plan         (plan),
+      .ctx_valid    (header_ctx_valid)
+  );
+
+  // ===========================================================================
+  // CARRIED TLP CONTEXT
+  // ===========================================================================
+  logic                      ctx_valid;
+  logic                      ctx_overflow;  // lost data to a refused append
+  ring_ptr_t                 ctx_ring_pos;
+  logic                      carry_refused;
+  logic       [SEGMENTS-1:0] seg_overflowed;
+  logic       [SEGMENTS-1:0] seg_drop;
+  ring_plan_t [   RINGS-1:0] ring_plan;
+
+  assign carry_refused = decoded[SEG_CARRY].from_ctx && ctx_overflow;
 
   always_comb begin
-    p_hdr_received_next   = p_hdr_received;
-    p_data_received_next  = p_data_received;
-    np_hdr_received_next  = np_hdr_received;
-    np_data_received_next = np_data_received;
     for (int seg = 0; seg < SEGMENTS; seg++) begin
-      logic [TLP_DW_BITS-1:0] total;
-      logic [TLP_DW_BITS-1:0] expected_total;
-      logic [11:0] data_need;
-      total = segment[seg].offset + TLP_DW_BITS'(segment[seg].count);
-      expected_total = TLP_DW_BITS'(seg_check[seg].hdr_dws) + seg_check[seg].payload_dws +
-          TLP_DW_BITS'(seg_hdr[seg].td);
-      seg_good[seg] = seg_live[seg] && segment[seg].stop && segment[seg].verdict == VERDICT_GOOD;
-      seg_bad_length[seg] = total != expected_total;
-      seg_credit_overflow[seg] = 1'b0;
-      data_need = 12'(seg_check[seg].data_credits);
-      if (seg_good[seg] && seg_check[seg].fc_class == FC_P) begin
-        seg_credit_overflow[seg] = (p_hdr_alloc - p_hdr_received_next) == '0 ||
-            data_need > p_data_alloc - p_data_received_next;
-        p_hdr_received_next = p_hdr_received_next + 1'b1;
-        p_data_received_next = p_data_received_next + data_need;
-      end
-      if (seg_good[seg] && seg_check[seg].fc_class == FC_NP) begin
-        seg_credit_overflow[seg] = (np_hdr_alloc - np_hdr_received_next) == '0 ||
-            data_need > np_data_alloc - np_data_received_next;
-        np_hdr_received_next = np_hdr_received_next + 1'b1;
-        np_data_received_next = np_data_received_next + data_need;
-      end
-      seg_drop[seg] = segment[seg].stop && (!seg_good[seg] || seg_bad_length[seg] ||
-          seg_credit_overflow[seg] || seg_overflowed[seg] ||
-          seg_check[seg].action == ACT_DROP ||
-          (seg_check[seg].action == ACT_CPL && !seg_expected[seg]));
+      seg_overflowed[seg] = seg == int'(SEG_CARRY) && carry_refused;
+      seg_drop[seg] = decoded[seg].drop || (decoded[seg].stop && seg_overflowed[seg]);
+    end
+    for (int ring = 0; ring < RINGS; ring++) begin
+      ring_plan[ring] = carry_refused ? plan[1][ring] : plan[0][ring];
     end
   end
 
   // ===========================================================================
-  // RING APPEND, COMMIT AND ROLLBACK
+  // RING ROOM, COMMIT AND ROLLBACK
   // ===========================================================================
-  // The rings apply rollback, then the append, then the commit in one cycle.
-  // Only the carried TLP can own uncommitted data when a beat begins, so a
-  // rollback is issued when that TLP is not kept, or to clear a dropped append.
-  ring_ptr_t [RINGS-1:0] ring_wr_ptr;
-  ring_ptr_t [RINGS-1:0] ring_committed_ptr;
-  logic [RINGS-1:0] ring_overflow;
-  logic [RINGS-1:0] ring_hold;  // the ring drops appends until a commit or rollback
-  logic [RINGS-1:0] ring_wr_valid;
-  beat_t [RINGS-1:0] ring_wr_data;
-  logic [RINGS-1:0][4:0] ring_wr_count;
-  logic [RINGS-1:0] ring_commit;
-  ring_ptr_t [RINGS-1:0] ring_commit_ptr;
-  logic [RINGS-1:0] ring_rollback;
-  ring_ptr_t [RINGS-1:0] ring_base;
-  logic [SEGMENTS-1:0][RINGS-1:0] seg_append;
-  logic [SEGMENTS-1:0][RINGS-1:0][4:0] prefix_before;
-  logic [SEGMENTS-1:0][RINGS-1:0][4:0] prefix_through;
-  logic [SEGMENTS-1:0][RINGS-1:0] seg_commit;
-  logic [SEGMENTS-1:0] seg_ring_lost;  // data dropped by a ring this beat
+  // The rings take this stage's decisions one cycle later. Room is checked
+  // here against copies of their pointers, so the rings never refuse an
+  // append and the arrivals of a beat need no answer from them. The free
+  // pointers are registered first, which only ever understates the room.
+  ring_ptr_t [   RINGS-1:0]      ring_wr_ptr;
+  ring_ptr_t [   RINGS-1:0]      ring_committed_ptr;
+  ring_ptr_t [   RINGS-1:0]      ring_free_ptr;
+  ring_ptr_t [   RINGS-1:0]      ring_base;
+  logic      [   RINGS-1:0]      ring_hold;  // appends are refused until a commit or rollback
+  logic      [   RINGS-1:0]      ring_overflow;
+  logic      [   RINGS-1:0]      ring_accept;
+  logic      [   RINGS-1:0]      ring_commit;
+  ring_ptr_t [   RINGS-1:0]      ring_commit_ptr;
+  logic      [   RINGS-1:0]      ring_rollback;
+  logic      [   RINGS-1:0][4:0] ring_total;
+  logic      [SEGMENTS-1:0]      seg_ring_lost;  // data refused by a ring this beat
 
-  always_comb begin
-    for (int ring = 0; ring < RINGS; ring++) begin
-      logic [4:0] total;
-      logic carry_keeps;
-      total = '0;
-      for (int seg = 0; seg < SEGMENTS; seg++) begin
-        seg_append[seg][ring] = seg_live[seg] && seg_ring[seg][ring] && !seg_overflowed[seg] &&
-            !seg_drop[seg] && pay_count[seg] != '0;
-        prefix_before[seg][ring] = total;
-        if (seg_append[seg][ring]) begin
-          total = total + pay_count[seg];
-        end
-        prefix_through[seg][ring] = total;
-      end
-      carry_keeps = seg_live[SEG_CARRY] && seg_ring[SEG_CARRY][ring] &&
-          !seg_overflowed[SEG_CARRY] && !seg_drop[SEG_CARRY];
-      ring_rollback[ring] = beat_valid && !flush && !carry_keeps &&
-          (ring_hold[ring] || ring_wr_ptr[ring] != ring_committed_ptr[ring]);
-      ring_base[ring] = ring_rollback[ring] ? ring_committed_ptr[ring] : ring_wr_ptr[ring];
-      ring_wr_valid[ring] = total != '0 && !flush;
-      ring_wr_count[ring] = total;
-    end
-  end
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring_room
+    localparam int unsigned BYTES = (ring == RING_POSTED) ? CFG.posted_ring_bytes :
+        CFG.cpl_ring_bytes;
+    localparam int unsigned CAPACITY = BYTES / 4;
+    localparam int unsigned PTR_BITS = $clog2(CAPACITY) + 1;
+    localparam int unsigned ROOM_BITS = PTR_BITS + 1;
+    typedef logic [PTR_BITS-1:0] pos_t;
 
-  // pack the kept payload DWs of each ring from DW 0
-  always_comb begin
-    for (int ring = 0; ring < RINGS; ring++) begin
-      ring_wr_data[ring] = '0;
-      for (int position = 0; position < DW_PER_BEAT; position++) begin
-        for (int seg = 0; seg < SEGMENTS; seg++) begin
-          logic [3:0] source;
-          source = 4'(pay_pos[seg] + 5'(position) - prefix_before[seg][ring]);
-          if (seg_append[seg][ring] && 5'(position) >= prefix_before[seg][ring] &&
-              5'(position) < prefix_through[seg][ring]) begin
-            ring_wr_data[ring][32*position+:32] = beat_data[32*source+:32];
-          end
-        end
-      end
-    end
-  end
+    logic                 carry_keeps;
+    logic                 hold_active;
+    logic                 fits;
+    pos_t                 wr_pos;
+    pos_t                 committed_pos;
+    pos_t                 free_pos;
+    pos_t                 base_pos;
+    pos_t                 used;
+    pos_t                 wr_next;
+    pos_t                 committed_next;
+    logic [ROOM_BITS-1:0] room_needed;
 
-  always_comb begin
-    for (int ring = 0; ring < RINGS; ring++) begin
+    assign wr_pos = ring_wr_ptr[ring][PTR_BITS-1:0];
+    assign committed_pos = ring_committed_ptr[ring][PTR_BITS-1:0];
+    assign free_pos = ring_free_ptr[ring][PTR_BITS-1:0];
+
+    assign ring_total[ring] = ring_plan[ring].through[SEGMENTS-1];
+    assign carry_keeps = decoded[SEG_CARRY].live && decoded[SEG_CARRY].ring[ring] &&
+        !seg_overflowed[SEG_CARRY] && !seg_drop[SEG_CARRY];
+    assign ring_rollback[ring] = check_valid && !flush && !carry_keeps &&
+        (ring_hold[ring] || wr_pos != committed_pos);
+    assign base_pos = ring_rollback[ring] ? committed_pos : wr_pos;
+    assign ring_base[ring] = ring_ptr_t'(base_pos);
+
+    // both differences are formed before the rollback selects one
+    assign used = ring_rollback[ring] ? pos_t'(committed_pos - free_pos) :
+        pos_t'(wr_pos - free_pos);
+    assign room_needed = ROOM_BITS'(used) + ROOM_BITS'(ring_total[ring]);
+    assign fits = room_needed <= ROOM_BITS'(CAPACITY);
+    assign hold_active = ring_hold[ring] && !ring_rollback[ring];
+    assign ring_accept[ring] = ring_total[ring] != '0 && fits && !hold_active && !flush;
+    assign ring_overflow[ring] = hold_active || (ring_total[ring] != '0 && !fits && !flush);
+
+    always_comb begin
       ring_commit[ring] = 1'b0;
       ring_commit_ptr[ring] = ring_base[ring];
       for (int seg = 0; seg < SEGMENTS; seg++) begin
-        seg_commit[seg][ring] = seg_live[seg] && seg_ring[seg][ring] && segment[seg].stop &&
-            !seg_drop[seg] && !(ring_overflow[ring] && prefix_through[seg][ring] != '0);
-        if (seg_commit[seg][ring]) begin
+        if (decoded[seg].live && decoded[seg].ring[ring] && decoded[seg].stop && !seg_drop[seg] &&
+            !(ring_overflow[ring] && ring_plan[ring].through[seg] != '0)) begin
           ring_commit[ring] = 1'b1;
-          ring_commit_ptr[ring] = ring_base[ring] + ring_ptr_t'(prefix_through[seg][ring]);
+          ring_commit_ptr[ring] = ring_ptr_t'(pos_t'(base_pos + pos_t'(ring_plan[ring].through[seg])));
         end
       end
       if (flush) begin
         ring_commit[ring] = 1'b0;
       end
     end
+
+    assign wr_next = ring_accept[ring] ? pos_t'(base_pos + pos_t'(ring_total[ring])) : base_pos;
+    assign committed_next = ring_commit[ring] ? ring_commit_ptr[ring][PTR_BITS-1:0] : committed_pos;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_wr_ptr[ring] <= '0;
+        ring_committed_ptr[ring] <= '0;
+        ring_hold[ring] <= 1'b0;
+      end else if (drain.link_reset) begin
+        ring_wr_ptr[ring] <= '0;
+        ring_committed_ptr[ring] <= '0;
+        ring_hold[ring] <= 1'b0;
+      end else begin
+        ring_wr_ptr[ring] <= ring_ptr_t'(wr_next);
+        ring_committed_ptr[ring] <= ring_ptr_t'(committed_next);
+        ring_hold[ring] <= ring_overflow[ring] && !ring_commit[ring];
+      end
+    end
+  end
+
+  always_comb begin
     for (int seg = 0; seg < SEGMENTS; seg++) begin
-      seg_ring_lost[seg] = (seg_append[seg][RING_POSTED] && ring_overflow[RING_POSTED]) ||
-          (seg_append[seg][RING_CPL] && ring_overflow[RING_CPL]);
+      seg_ring_lost[seg] = (ring_plan[RING_POSTED].append[seg] && ring_overflow[RING_POSTED]) ||
+          (ring_plan[RING_CPL].append[seg] && ring_overflow[RING_CPL]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_free_ptr <= '0;
+    end else if (drain.link_reset) begin
+      ring_free_ptr <= '0;
+    end else begin
+      ring_free_ptr[RING_POSTED] <= posted_ring_free_ptr;
+      ring_free_ptr[RING_CPL] <= cpl_ring_free_ptr;
+    end
+  end
+
+  // ===========================================================================
+  // RING LINE WRITE STAGE
+  // ===========================================================================
+  logic [RINGS-1:0] write_valid;
+  logic [RINGS-1:0][4:0] write_count;
+  logic [RINGS-1:0] write_commit;
+  ring_ptr_t [RINGS-1:0] write_commit_ptr;
+  logic [RINGS-1:0] write_rollback;
+  logic [SEGMENTS-1:0][3:0] write_shift;  // beat DW of the first packed DW
+  logic [RINGS-1:0][SEGMENTS-1:0][DW_PER_BEAT-1:0] write_mask;
+  beat_t write_beat;
+  beat_t [RINGS-1:0] write_data;
+  ring_ptr_t [RINGS-1:0] applied_wr_ptr;
+  ring_ptr_t [RINGS-1:0] applied_committed_ptr;
+  logic [RINGS-1:0] ring_refused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid <= '0;
+      write_commit <= '0;
+      write_rollback <= '0;
+    end else begin
+      write_valid <= ring_accept;
+      write_commit <= ring_commit;
+      write_rollback <= ring_rollback;
+    end
+  end
+
+  // A TLP's payload goes to one ring at most, so one rotation per TLP
+  // serves both rings, and the masks pick each TLP's DWs in the packed line.
+  always_ff @(posedge clk) begin
+    write_count <= ring_total;
+    write_commit_ptr <= ring_commit_ptr;
+    write_beat <= check_data;
+    for (int seg = 0; seg < SEGMENTS; seg++) begin
+      write_shift[seg] <= 4'(decoded[seg].pay_pos - ring_plan[decoded[seg].ring[RING_CPL] ?
+          RING_CPL : RING_POSTED].ahead[seg]);
+      for (int ring = 0; ring < RINGS; ring++) begin
+        for (int position = 0; position < DW_PER_BEAT; position++) begin
+          write_mask[ring][seg][position] <= ring_plan[ring].append[seg] &&
+              5'(position) >= ring_plan[ring].ahead[seg] &&
+              5'(position) < ring_plan[ring].through[seg];
+        end
+      end
+    end
+  end
+
+  // PACKING
+  beat_t [SEGMENTS-1:0] rotated;
+
+  always_comb begin
+    for (int seg = 0; seg < SEGMENTS; seg++) begin
+      rotated[seg] = write_beat;
+      if (write_shift[seg][0]) begin
+        rotated[seg] = {rotated[seg][31:0], rotated[seg][DATA_BITS-1:32]};
+      end
+      if (write_shift[seg][1]) begin
+        rotated[seg] = {rotated[seg][63:0], rotated[seg][DATA_BITS-1:64]};
+      end
+      if (write_shift[seg][2]) begin
+        rotated[seg] = {rotated[seg][127:0], rotated[seg][DATA_BITS-1:128]};
+      end
+      if (write_shift[seg][3]) begin
+        rotated[seg] = {rotated[seg][255:0], rotated[seg][DATA_BITS-1:256]};
+      end
+    end
+    for (int ring = 0; ring < RINGS; ring++) begin
+      write_data[ring] = '0;
+      for (int position = 0; position < DW_PER_BEAT; position++) begin
+        for (int seg = 0; seg < SEGMENTS; seg++) begin
+          if (write_mask[ring][seg][position]) begin
+            write_data[ring][32*position+:32] = write_data[ring][32*position+:32] |
+                rotated[seg][32*position+:32];
+          end
+        end
+      end
     end
   end
 
@@ -332,16 +345,16 @@ module lrc_rx_tl
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (drain.link_reset),
-      .wr_valid     (ring_wr_valid[RING_POSTED]),
-      .wr_data      (ring_wr_data[RING_POSTED]),
-      .wr_count     (ring_wr_count[RING_POSTED]),
-      .wr_ptr       (ring_wr_ptr[RING_POSTED]),
-      .overflow     (ring_overflow[RING_POSTED]),
-      .commit       (ring_commit[RING_POSTED]),
-      .commit_ptr   (ring_commit_ptr[RING_POSTED]),
-      .rollback     (ring_rollback[RING_POSTED]),
-      .committed_ptr(ring_committed_ptr[RING_POSTED]),
-      .free_ptr     (posted_ring_free_ptr),
+      .wr_valid     (write_valid[RING_POSTED]),
+      .wr_data      (write_data[RING_POSTED]),
+      .wr_count     (write_count[RING_POSTED]),
+      .wr_ptr       (applied_wr_ptr[RING_POSTED]),
+      .overflow     (ring_refused[RING_POSTED]),
+      .commit       (write_commit[RING_POSTED]),
+      .commit_ptr   (write_commit_ptr[RING_POSTED]),
+      .rollback     (write_rollback[RING_POSTED]),
+      .committed_ptr(applied_committed_ptr[RING_POSTED]),
+      .free_ptr     (ring_free_ptr[RING_POSTED]),
       .rd_req       (posted_ring_read),
       .rd_ready     (posted_ring_read_ready),
       .rd_data      (posted_ring_data),
@@ -355,32 +368,22 @@ module lrc_rx_tl
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (drain.link_reset),
-      .wr_valid     (ring_wr_valid[RING_CPL]),
-      .wr_data      (ring_wr_data[RING_CPL]),
-      .wr_count     (ring_wr_count[RING_CPL]),
-      .wr_ptr       (ring_wr_ptr[RING_CPL]),
-      .overflow     (ring_overflow[RING_CPL]),
-      .commit       (ring_commit[RING_CPL]),
-      .commit_ptr   (ring_commit_ptr[RING_CPL]),
-      .rollback     (ring_rollback[RING_CPL]),
-      .committed_ptr(ring_committed_ptr[RING_CPL]),
-      .free_ptr     (cpl_ring_free_ptr),
+      .wr_valid     (write_valid[RING_CPL]),
+      .wr_data      (write_data[RING_CPL]),
+      .wr_count     (write_count[RING_CPL]),
+      .wr_ptr       (applied_wr_ptr[RING_CPL]),
+      .overflow     (ring_refused[RING_CPL]),
+      .commit       (write_commit[RING_CPL]),
+      .commit_ptr   (write_commit_ptr[RING_CPL]),
+      .rollback     (write_rollback[RING_CPL]),
+      .committed_ptr(applied_committed_ptr[RING_CPL]),
+      .free_ptr     (ring_free_ptr[RING_CPL]),
       .rd_req       (cpl_ring_read),
       .rd_ready     (cpl_ring_read_ready),
       .rd_data      (cpl_ring_data),
       .inject       (settings.ecc_inject[RAM_CPL_RING]),
       .ecc          (cpl_ring_ecc)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_hold <= '0;
-    end else if (drain.link_reset) begin
-      ring_hold <= '0;
-    end else begin
-      ring_hold <= ring_overflow & ~ring_commit;
-    end
-  end
 
   // ===========================================================================
   // ARRIVALS AND COMPLETION PUSHES
@@ -395,27 +398,28 @@ module lrc_rx_tl
 
   always_comb begin
     for (int seg = 0; seg < SEGMENTS; seg++) begin
-      seg_action[seg] = seg_check[seg].action;
-      seg_err[seg] = seg_check[seg].err_valid;
-      seg_err_kind[seg] = seg_check[seg].err_kind;
-      if (seg_bad_length[seg] || seg_check[seg].action == ACT_DROP) begin
+      int unsigned ring;
+      ring = decoded[seg].ring[RING_CPL] ? RING_CPL : RING_POSTED;
+      seg_action[seg] = decoded[seg].check.action;
+      seg_err[seg] = decoded[seg].check.err_valid;
+      seg_err_kind[seg] = decoded[seg].check.err_kind;
+      if (decoded[seg].bad_length || decoded[seg].check.action == ACT_DROP) begin
         seg_action[seg] = ACT_DROP;
         seg_err[seg] = 1'b1;
         seg_err_kind[seg] = ERR_MALFORMED;
-      end else if (seg_credit_overflow[seg] || seg_overflowed[seg] || seg_ring_lost[seg]) begin
+      end else if (decoded[seg].credit_overflow || seg_overflowed[seg] || seg_ring_lost[seg]) begin
         seg_action[seg] = ACT_DROP;
         seg_err[seg] = 1'b1;
         seg_err_kind[seg] = ERR_RX_OVERFLOW;
-      end else if (seg_check[seg].action == ACT_CPL && !seg_expected[seg]) begin
+      end else if (decoded[seg].check.action == ACT_CPL && !decoded[seg].expected) begin
         seg_action[seg] = ACT_DROP;
         seg_err[seg] = 1'b1;
         seg_err_kind[seg] = ERR_UNEXPECTED_CPL;
       end
-      if (seg_from_ctx[seg]) begin
+      if (decoded[seg].from_ctx) begin
         seg_ring_pos[seg] = ctx_ring_pos;
       end else begin
-        seg_ring_pos[seg] = ring_base[seg_ring[seg][RING_CPL] ? RING_CPL : RING_POSTED] +
-            ring_ptr_t'(prefix_before[seg][seg_ring[seg][RING_CPL] ? RING_CPL : RING_POSTED]);
+        seg_ring_pos[seg] = ring_base[ring] + ring_ptr_t'(ring_plan[ring].ahead[seg]);
       end
     end
   end
@@ -436,15 +440,15 @@ module lrc_rx_tl
     item = '0;
     for (int seg = 0; seg < SEGMENTS; seg++) begin
       item = '0;
-      if (seg_good[seg] && !flush) begin
+      if (decoded[seg].good && !flush) begin
         item.valid = 1'b1;
         item.action = seg_action[seg];
-        item.check = seg_check[seg];
-        item.hdr = seg_hdr[seg];
-        item.hdr_wire = seg_wire[seg];
+        item.check = decoded[seg].check;
+        item.hdr = decoded[seg].hdr;
+        item.hdr_wire = decoded[seg].hdr_wire;
         item.ring_pos = seg_ring_pos[seg];
-        item.lane = segment[seg].lane;
-        item.ecrc_check = seg_hdr[seg].td && settings.ecrc_check_enable;
+        item.lane = decoded[seg].lane;
+        item.ecrc_check = decoded[seg].hdr.td && settings.ecrc_check_enable;
         item.err_valid = seg_err[seg];
         item.err_kind = seg_err_kind[seg];
         case (seg_action[seg])
@@ -452,27 +456,27 @@ module lrc_rx_tl
             arrival[slot] = '{
                 valid: 1'b1,
                 kind: ARRIVAL_POSTED,
-                id: seg_hdr[seg].requester_id,
-                ido: seg_hdr[seg].ido,
-                ro: seg_hdr[seg].ro
+                id: decoded[seg].hdr.requester_id,
+                ido: decoded[seg].hdr.ido,
+                ro: decoded[seg].hdr.ro
             };
           end
           ACT_NP_READ: begin
             arrival[slot] = '{
                 valid: 1'b1,
                 kind: ARRIVAL_NP,
-                id: seg_hdr[seg].requester_id,
-                ido: seg_hdr[seg].ido,
-                ro: seg_hdr[seg].ro
+                id: decoded[seg].hdr.requester_id,
+                ido: decoded[seg].hdr.ido,
+                ro: decoded[seg].hdr.ro
             };
           end
           ACT_CPL: begin
             arrival[slot] = '{
                 valid: 1'b1,
                 kind: ARRIVAL_CPL,
-                id: seg_hdr[seg].completer_id,
-                ido: seg_hdr[seg].ido,
-                ro: seg_hdr[seg].ro
+                id: decoded[seg].hdr.completer_id,
+                ido: decoded[seg].hdr.ido,
+                ro: decoded[seg].hdr.ro
             };
           end
           default: ;
@@ -485,7 +489,7 @@ module lrc_rx_tl
           cpl_push[cpl_slot] = 1'b1;
           cpl_push_data[cpl_slot] = '{
               stamp: item.stamp,
-              completion: '{hdr: seg_hdr[seg], ring_pos: seg_ring_pos[seg]},
+              completion: '{hdr: decoded[seg].hdr, ring_pos: seg_ring_pos[seg]},
               ecrc_bad: 1'b0
           };
           item.cpl_slot = cpl_slot;
@@ -498,36 +502,20 @@ module lrc_rx_tl
   end
 
   // ===========================================================================
-  // CONTEXT AND COUNTERS
+  // COMMIT STAGE CONTEXT
   // ===========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_valid <= 1'b0;
       ctx_overflow <= 1'b0;
-      ctx_expected <= 1'b0;
-      p_hdr_received <= '0;
-      p_data_received <= '0;
-      np_hdr_received <= '0;
-      np_data_received <= '0;
     end else if (flush) begin
       ctx_valid <= 1'b0;
       ctx_overflow <= 1'b0;
-      if (drain.link_reset) begin
-        p_hdr_received   <= '0;
-        p_data_received  <= '0;
-        np_hdr_received  <= '0;
-        np_data_received <= '0;
-      end
-    end else if (beat_valid) begin
-      p_hdr_received <= p_hdr_received_next;
-      p_data_received <= p_data_received_next;
-      np_hdr_received <= np_hdr_received_next;
-      np_data_received <= np_data_received_next;
+    end else if (check_valid) begin
       ctx_valid <= 1'b0;
       for (int seg = 0; seg < SEGMENTS; seg++) begin
-        if (seg_live[seg] && !segment[seg].stop) begin
+        if (decoded[seg].live && !decoded[seg].stop) begin
           ctx_valid <= 1'b1;
-          ctx_expected <= seg_expected[seg];
           ctx_overflow <= seg_overflowed[seg] || seg_ring_lost[seg];
         end
       end
@@ -536,13 +524,26 @@ module lrc_rx_tl
 
   always_ff @(posedge clk) begin
     for (int seg = 0; seg < SEGMENTS; seg++) begin
-      if (beat_valid && seg_live[seg] && !segment[seg].stop) begin
-        ctx_hdr <= seg_hdr[seg];
-        ctx_wire <= seg_wire[seg];
-        ctx_check <= seg_check[seg];
+      if (check_valid && decoded[seg].live && !decoded[seg].stop) begin
         ctx_ring_pos <= seg_ring_pos[seg];
       end
     end
+  end
+
+  // ECRC results are taken one stage after the commit
+  logic [LANES-1:0] ecrc_valid;
+  logic [LANES-1:0] ecrc_good;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecrc_valid <= '0;
+    end else begin
+      ecrc_valid <= lane_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ecrc_good <= lane_good;
   end
 
   // ===========================================================================
@@ -557,7 +558,7 @@ module lrc_rx_tl
       .rst_n               (rst_n),
       .settings            (settings),
       .drain               (drain),
-      .beat_valid          (beat_valid),
+      .beat_valid          (check_valid && !flush),
       .event_next          (event_next),
       .cpl_push            (cpl_push),
       .cpl_push_data       (cpl_push_data),
@@ -574,7 +575,7 @@ module lrc_rx_tl
       .cpl_head            (cpl_head),
       .cpl_head_stamp      (cpl_head_stamp),
       .cpl_head_pop        (cpl_head_pop),
-      .posted_ring_free_ptr(posted_ring_free_ptr),
+      .posted_ring_free_ptr(ring_free_ptr[RING_POSTED]),
       .cpl_request_valid   (cpl_request_valid),
       .cpl_request_ready   (cpl_request_ready),
       .cpl_request         (cpl_request),
@@ -601,13 +602,19 @@ module lrc_rx_tl
   // ===========================================================================
   // DRAIN STATUS
   // ===========================================================================
-  assign receive_empty = !ctx_valid && !beat_valid && store_empty && order_idle;
+  assign receive_empty = !header_ctx_valid && !ctx_valid && !beat_valid && !check_valid &&
+      store_empty && order_idle;
 
   // ===========================================================================
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  // ring commit order: a commit ends inside the data appended since the last one
+  logic link_reset_q;
+
+  always_ff @(posedge clk) begin
+    link_reset_q <= drain.link_reset;
+  end
+
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring_check
     ring_ptr_t commit_span;
     ring_ptr_t base_span;
@@ -616,19 +623,24 @@ module lrc_rx_tl
     assign base_span   = ring_base[ring] - ring_committed_ptr[ring];
     assign open_span   = ring_wr_ptr[ring] - ring_committed_ptr[ring];
 
+    // ring commit order: a commit ends inside the data appended since the last one
     assert property (@(posedge clk) disable iff (!rst_n || flush)
-        ring_commit[ring] |-> commit_span <= ring_ptr_t'(ring_wr_count[ring]));
+        ring_commit[ring] |-> commit_span <= ring_ptr_t'(ring_total[ring]));
     assert property (@(posedge clk) disable iff (!rst_n || flush)
         ring_commit[ring] |-> base_span <= open_span);
+    // the rings follow the copies here one cycle later and never refuse
+    assert property (@(posedge clk) disable iff (!rst_n) !ring_refused[ring]);
+    assert property (@(posedge clk) disable iff (!rst_n || drain.link_reset || link_reset_q)
+        applied_wr_ptr[ring] == $past(
+        ring_wr_ptr[ring]
+    ) && applied_committed_ptr[ring] == $past(
+        ring_committed_ptr[ring]
+    ));
   end
-  // one verdict per TLP: at most two TLPs end in a beat
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> $countones(
-      {segment[2].stop, segment[1].stop, segment[0].stop}
-  ) <= 2);
   // the completion ring never takes data that the tracker did not expect
   for (genvar seg = 0; seg < SEGMENTS; seg++) begin : g_expected_check
     assert property (@(posedge clk) disable iff (!rst_n)
-        seg_append[seg][RING_CPL] |-> seg_expected[seg]);
+        ring_plan[RING_CPL].append[seg] |-> decoded[seg].expected);
   end
   // arrivals fill slot 0 first
   assert property (@(posedge clk) disable iff (!rst_n) arrival[1].valid |-> arrival[0].valid);

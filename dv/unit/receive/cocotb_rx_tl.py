@@ -559,7 +559,7 @@ async def test_credit_overflow(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
 async def test_completion_latency(dut):
-    """A one-beat completion leaves lrc_order three cycles after the beat with its verdict."""
+    """A one-beat completion leaves lrc_order four cycles after the beat with its verdict."""
     rng = random.Random(7)
     settings = Settings()
     bench = RxBench(dut, settings, rng, expected_tags={5}, cpl_ready_p=1.0)
@@ -574,7 +574,7 @@ async def test_completion_latency(dut):
         if value(dut.cpl_release_valid):
             break
         await FallingEdge(dut.clk)
-    assert cycle == 3, f"completion released {cycle} cycles after its verdict beat"
+    assert cycle == 4, f"completion released {cycle} cycles after its verdict beat"
     await bench.wait_idle()
     bench.check(expect_all([Packet(cpld(random.Random(7), 5, 4))], settings, {5}), credits=False)
 
@@ -889,3 +889,4 @@ async def test_two_failures_per_beat(dut):
         assert len(logged) == (9 if spacing == 0 else 16), len(logged)
         assert bench.got["errors"] == logged, [(k, hex(h)) for k, h in bench.got["errors"]]
         bench.check(expect, credits=False)
+
