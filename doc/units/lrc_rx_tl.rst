@@ -36,8 +36,9 @@ We run five stages, each one cycle long.
        header DWs (holding a straddling header), drives ``cpl_lookup`` for every
        completion header that completes, and feeds the ECRC lanes.
    * - check
-     - Decodes the headers, runs the header checks, takes ``cpl_match``,
-       checks the credits, and works out each TLP's ring and payload DWs and its place in
+     - Decodes the headers, normalizes the byte enables of memory reads with
+       TH set, runs the header checks, takes ``cpl_match``, checks the
+       credits, and works out each TLP's ring and payload DWs and its place in
        the packed append of each ring.
    * - commit
      - Checks the room of each ring against copies of its pointers, decides
@@ -220,7 +221,12 @@ completion, so its Byte Count covers the whole request.
      - 0
 
 Both fields are computed in the buffer stage from the decoded header and
-stored with the queue entry. A locked memory read is answered with CplLk,
+stored with the queue entry. A memory read with TH set carries ST[7:0] in its
+byte-enable field. Its enables are implied (First DW BE 1111b, Last DW BE
+0000b for one DW and 1111b otherwise), and the check stage puts them into the
+decoded header, so the checks, the forwarded read and a failed read's Byte
+Count and Lower Address all use them. The logged header keeps the bits as
+received. A locked memory read is answered with CplLk,
 every other request with Cpl.
 
 Queues
@@ -471,7 +477,10 @@ exceeds them on purpose. The tests are:
   Count and Lower Address computed in the test from the enabled bytes of
   each request;
 - two failing TLPs in one beat, both logged in order, and runs of such beats
-  back to back and one beat apart, logged as the rules above say.
+  back to back and one beat apart, logged as the rules above say;
+- memory reads with TH set and ST values in the byte-enable field, forwarded
+  with the implied enables or answered with UR, with Byte Count and Lower
+  Address computed in the test from the whole DW range.
 
 Limits
 ------

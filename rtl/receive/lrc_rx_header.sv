@@ -43,10 +43,22 @@ module lrc_rx_header
   logic      [SEGMENTS-1:0] seg_expected;
   logic      [SEGMENTS-1:0] seg_from_ctx;
 
+  // A memory read with TH set carries ST[7:0] in its byte-enable field, and
+  // its enables are implied, so they are put back before any check.
+  function automatic tlp_hdr_t normalize(input tlp_hdr_t hdr);
+    tlp_hdr_t result;
+    result = hdr;
+    if (hdr.th && (hdr.fmt_type == FT_MRD32 || hdr.fmt_type == FT_MRD64)) begin
+      result.first_be = 4'hF;
+      result.last_be  = (hdr.length == 10'd1) ? 4'h0 : 4'hF;
+    end
+    return result;
+  endfunction
+
   for (genvar seg = 0; seg < SEGMENTS; seg++) begin : g_check
     tlp_hdr_t new_hdr;
     check_t   new_check;
-    assign new_hdr = hdr_decode(segment[seg].hdr_wire);
+    assign new_hdr = normalize(hdr_decode(segment[seg].hdr_wire));
 
     lrc_rx_check u_check (
         .settings(settings),

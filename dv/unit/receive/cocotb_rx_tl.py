@@ -42,6 +42,7 @@ class RxBench:
         self.cycle = 0
         self.max_lookups = 0
         self.np_returns = 0
+        self.read_enables = []
         self.consumed = [0, 0, 0, 0]
         self.next_posted_pos = 0
         self.all_jobs = []
@@ -182,6 +183,7 @@ class RxBench:
             if value(dut.read_valid) and value(dut.read_ready):
                 self.got["reads"].append((value(dut.read_address), value(dut.read_length),
                                           value(dut.read_tag)))
+                self.read_enables.append((value(dut.read_first_be), value(dut.read_last_be)))
                 self.np_returns += 1
             if value(dut.cpl_release_valid) and value(dut.cpl_release_ready):
                 self.events.append((self.cycle, "cpl", value(dut.cpl_tag)))
@@ -890,3 +892,46 @@ async def test_two_failures_per_beat(dut):
         assert bench.got["errors"] == logged, [(k, hex(h)) for k, h in bench.got["errors"]]
         bench.check(expect, credits=False)
 
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def test_th_read_enables(dut):
+    """Memory reads with TH set carry ST[7:0] in the byte-enable field and are read whole."""
+    rng = random.Random(16)
+    settings = Settings(max_payload=0)
+    bench = RxBench(dut, settings, rng)
+    await bench.start()
+    window = settings.bridge_mem_base
+    tlps = []
+    # ST values that the byte-enable rules would take as malformed or as a narrower read
+    steering = [0x10, 0xF0, 0x0F, 0x30, 0x00, 0x81, 0x5A, 0xC3]
+    tag = 0
+    for fmt in (MRD32, MRD64):
+        for length in (1, 2, 3, 16, 0):
+            for inside in (True, False):
+                st = steering[tag % len(steering)]
+                base = window if inside else 0x1000_0000
+                address = base + 0x1000 * (tag % 4) + (0x40 + 4 * (tag % 3) if length != 0 else 0)
+                tlps.append(Tlp(fmt, length=length, tag=tag, address=address, th=1,
+                                first_be=st & 0xF, last_be=st >> 4))
+                tag += 1
+    packets = [Packet(tlp, gap=rng.choice([0, 0, 1, 2])) for tlp in tlps]
+    for packet in packets:
+        action, _ = classify(packet.tlp, settings, set())
+        assert action in ("read", "reject_ur"), (action, packet.tlp)
+    await bench.send(pack(packets, rng))
+    await bench.wait_idle()
+    bench.check(expect_all(packets, settings, set()))
+
+    # reads are forwarded with the implied enables, whole DWs from the first to the last
+    inside = [tlp for tlp in tlps if tlp.address >= window]
+    outside = [tlp for tlp in tlps if tlp.address < window]
+    assert len(bench.read_enables) == len(outside)
+    for tlp, enables in zip(outside, bench.read_enables):
+        assert enables == (0xF, 0 if tlp.length_dw == 1 else 0xF), (hex(tlp.tag), enables)
+
+    # a failed read covers its whole length from the DW address
+    by_tag = {entry[0]: entry[3:5] for entry in bench.got["rejects"]}
+    assert sorted(by_tag) == sorted(tlp.tag for tlp in inside)
+    for tlp in inside:
+        count = (4 * tlp.length_dw) % 4096
+        assert by_tag[tlp.tag] == (count, tlp.address & 0x7C), (hex(tlp.tag), by_tag[tlp.tag])

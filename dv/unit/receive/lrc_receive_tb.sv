@@ -64,6 +64,8 @@ module lrc_receive_tb
     output logic [ 63:0] read_address,
     output logic [ 10:0] read_length,
     output logic [  9:0] read_tag,
+    output logic [  3:0] read_first_be,
+    output logic [  3:0] read_last_be,
     input  logic         np_credit_return,
     input  logic         posted_read_valid,
     input  logic [  8:0] posted_read_line,
@@ -189,6 +191,8 @@ module lrc_receive_tb
     read_address = read_request.hdr.address;
     read_length = hdr_length_dw(read_request.hdr.length);
     read_tag = read_request.hdr.tag;
+    read_first_be = read_request.hdr.first_be;
+    read_last_be = read_request.hdr.last_be;
     posted_data_valid = posted_ring_data.valid;
     posted_data = posted_ring_data.data;
     cpl_request_tag = cpl_request.hdr.tag;

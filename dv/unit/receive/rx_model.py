@@ -41,6 +41,7 @@ class Tlp:
     td: int = 0
     ido: int = 0
     ro: int = 0
+    th: int = 0                 # memory reads: ST[7:0] sits in the byte-enable field
     msg_code: int = 0
     status: int = 0
     byte_count: int = 4
@@ -61,10 +62,18 @@ class Tlp:
     def length_dw(self):
         return 1024 if self.length == 0 else self.length
 
+    @property
+    def enables(self):
+        """First and Last DW BE as they apply: a memory read with TH set implies them."""
+        if self.th and self.fmt_type in (MRD32, MRD64):
+            return 0xF, (0 if self.length_dw == 1 else 0xF)
+        return self.first_be, self.last_be
+
     def header_dws_be(self):
         tag = self.tag
         dw0 = ((self.fmt_type << 24) | (((tag >> 9) & 1) << 23) | (self.tc << 20)
-               | (((tag >> 8) & 1) << 19) | (self.ido << 18) | (self.td << 15) | (self.ep << 14)
+               | (((tag >> 8) & 1) << 19) | (self.ido << 18) | (self.th << 16) | (self.td << 15)
+               | (self.ep << 14)
                | (self.ro << 13) | (self.length & 0x3FF))
         if self.fmt_type in (CPL, CPLD):
             dw1 = (self.completer_id << 16) | (self.status << 13) | (self.byte_count & 0xFFF)
@@ -218,13 +227,14 @@ def classify(tlp, settings, expected_tags, missing=0):
     is_io_cfg = fmt in (IORD, IOWR, CFGRD0, CFGWR0, 0x05, 0x45)
     known = is_mem or is_cpl or is_msg or is_io_cfg or fmt in (MRDLK32, 0x21) or fmt in ATOMICS
     payload = length if tlp.has_data else 0
+    first_be, last_be = tlp.enables
     header_dws = 4 if tlp.four_dw else 3
     actual_dws = header_dws + len(tlp.payload) + tlp.td + tlp.extra_dws - missing
     malformed = (not known or tlp.tc != 0
                  or (tlp.has_data and not is_msg and length * 4 > (128 << settings.max_payload))
                  or ((is_mem or fmt == MRDLK32) and ((tlp.address >> 2) & 0x3FF) + length > 1024)
                  or ((is_mem or is_io_cfg or fmt == MRDLK32)
-                     and ((tlp.last_be != 0) if length == 1 else (tlp.first_be == 0 or tlp.last_be == 0)))
+                     and ((last_be != 0) if length == 1 else (first_be == 0 or last_be == 0)))
                  or (is_io_cfg and length != 1)
                  or actual_dws != header_dws + payload + tlp.td)
     ecrc_bad = tlp.td and settings.ecrc_check_enable and tlp.digest_bad
@@ -327,11 +337,12 @@ def enabled_bytes(tlp):
     """Byte addresses a memory request names, from its DW address and byte enables."""
     length = tlp.length_dw
     result = []
+    first_be, last_be = tlp.enables
     for index in range(length):
         if index == 0:
-            enables = tlp.first_be
+            enables = first_be
         elif index == length - 1:
-            enables = tlp.last_be
+            enables = last_be
         else:
             enables = 0xF
         result += [(tlp.address & ~3) + 4 * index + lane for lane in range(4) if enables >> lane & 1]
