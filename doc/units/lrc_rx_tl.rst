@@ -59,9 +59,11 @@ cycles. Posted and non-posted entries become visible one cycle later than
 completions, because they wait for the ECRC result.
 
 The stream and its verdicts reach the unit in the same cycle, so the check
-stage adds one cycle to the completion path. It cannot be hidden behind the
-LCRC check of lrc_dl_rx unless that unit hands the stream over a cycle before
-the verdicts.
+stage adds one cycle between the verdict beat and ``cpl_release``. The tag
+lookup of lrc_tag_tracker starts from ``cpl_lookup`` in the decode stage and
+still covers that cycle, so the top-level test ``latency_cpl_to_r`` measures
+the same latencies with and without the stage. Hiding the stage inside this
+unit would need lrc_dl_rx to hand the stream over a cycle before its verdicts.
 
 The ring write of a beat lands one cycle after its commit decision. Its
 completions reach lrc_tag_tracker one cycle after that, so the data is in the
@@ -486,7 +488,7 @@ Limits
 ------
 
 - The stream and its verdicts arrive together, so the check stage lengthens
-  the completion path by one cycle (see Pipeline).
+  this unit's part of the completion path by one cycle (see Pipeline).
 - Queue entries hold the whole decoded header, which makes the queue RAMs
   wider than they need to be.
 - Vendor-defined Type 1 messages are reported as unsupported like other

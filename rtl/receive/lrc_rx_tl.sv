@@ -175,6 +175,7 @@ module lrc_rx_tl
     typedef logic [PTR_BITS-1:0] pos_t;
 
     logic                 carry_keeps;
+    logic                 rollback_live;
     logic                 hold_active;
     logic                 fits;
     pos_t                 wr_pos;
@@ -193,19 +194,23 @@ module lrc_rx_tl
     assign ring_total[ring] = ring_plan[ring].through[SEGMENTS-1];
     assign carry_keeps = decoded[SEG_CARRY].live && decoded[SEG_CARRY].ring[ring] &&
         !seg_overflowed[SEG_CARRY] && !seg_drop[SEG_CARRY];
-    assign ring_rollback[ring] = check_valid && !flush && !carry_keeps &&
+
+    // The decisions below leave out the flush, which gates only what changes
+    // state. Arrivals are dropped by the flush anyway, so it stays off their
+    // path from the drain input.
+    assign rollback_live = check_valid && !carry_keeps &&
         (ring_hold[ring] || wr_pos != committed_pos);
-    assign base_pos = ring_rollback[ring] ? committed_pos : wr_pos;
+    assign ring_rollback[ring] = rollback_live && !flush;
+    assign base_pos = rollback_live ? committed_pos : wr_pos;
     assign ring_base[ring] = ring_ptr_t'(base_pos);
 
     // both differences are formed before the rollback selects one
-    assign used = ring_rollback[ring] ? pos_t'(committed_pos - free_pos) :
-        pos_t'(wr_pos - free_pos);
+    assign used = rollback_live ? pos_t'(committed_pos - free_pos) : pos_t'(wr_pos - free_pos);
     assign room_needed = ROOM_BITS'(used) + ROOM_BITS'(ring_total[ring]);
     assign fits = room_needed <= ROOM_BITS'(CAPACITY);
-    assign hold_active = ring_hold[ring] && !ring_rollback[ring];
+    assign hold_active = ring_hold[ring] && !rollback_live;
     assign ring_accept[ring] = ring_total[ring] != '0 && fits && !hold_active && !flush;
-    assign ring_overflow[ring] = hold_active || (ring_total[ring] != '0 && !fits && !flush);
+    assign ring_overflow[ring] = hold_active || (ring_total[ring] != '0 && !fits);
 
     always_comb begin
       ring_commit[ring] = 1'b0;
@@ -222,7 +227,15 @@ module lrc_rx_tl
       end
     end
 
-    assign wr_next = ring_accept[ring] ? pos_t'(base_pos + pos_t'(ring_total[ring])) : base_pos;
+    always_comb begin
+      wr_next = base_pos;
+      if (flush) begin
+        wr_next = wr_pos;
+      end else if (ring_accept[ring]) begin
+        wr_next = pos_t'(base_pos + pos_t'(ring_total[ring]));
+      end
+    end
+
     assign committed_next = ring_commit[ring] ? ring_commit_ptr[ring][PTR_BITS-1:0] : committed_pos;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -237,7 +250,7 @@ module lrc_rx_tl
       end else begin
         ring_wr_ptr[ring] <= ring_ptr_t'(wr_next);
         ring_committed_ptr[ring] <= ring_ptr_t'(committed_next);
-        ring_hold[ring] <= ring_overflow[ring] && !ring_commit[ring];
+        ring_hold[ring] <= flush ? ring_hold[ring] : ring_overflow[ring] && !ring_commit[ring];
       end
     end
   end
