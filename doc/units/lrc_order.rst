@@ -43,6 +43,12 @@ after the entry's number retires, and a hit on a met entry returns the current
 retired number, so every stamp lies between the retired and the arrived
 number.
 
+Stamps are formed from the registered table and counters, so the table
+update of the cycle is not on the stamp path. The effect of a posted arrival
+in slot 0 on slot 1 (the next number, a refreshed entry of the same ID, or the
+entry it replaces) is worked out beside the lookup. The path from ``arrival``
+to ``arrival_stamp`` is therefore a 16-bit ID compare and a few selects.
+
 A stamp is met when it is not in the window of numbers that arrived but have
 not retired: ``stamp - retired`` is zero or larger than ``arrived - retired``.
 A stamp so old that it aliases back into the window only delays its entry
@@ -143,9 +149,9 @@ Latency
 -------
 
 A head that is valid in cycle n and whose rule holds is on its output port in
-cycle n+1. With lrc_rx_tl this gives three cycles from the beat that carries a
+cycle n+1. With lrc_rx_tl this gives four cycles from the beat that carries a
 completion's verdict to ``cpl_release_valid``, within the receive budget of
-lrc_rx_tl 2 and lrc_order 1. A retirement in cycle n can release a stamped
+lrc_rx_tl 3 and lrc_order 1. A retirement in cycle n can release a stamped
 head in cycle n+1, on the port in cycle n+2.
 
 Drain
