@@ -11,9 +11,12 @@ Source files are listed in ``rtl/outbound/outbound.f``:
 
 - ``lrc_axi_out.sv``: NP arbiter, re-issue store, local configuration arbiter.
 - ``lrc_axi_out_read.sv``: AR register, pacing, decode, ECAM routing, read pieces.
-- ``lrc_axi_out_write.sv``: AW decode, W chunks, posted runs.
+- ``lrc_axi_out_write.sv``: W chunks and posted runs.
+- ``lrc_axi_out_decode.sv``: request register, window match, translation and
+  ECAM route of AW.
 - ``lrc_axi_out_park.sv``: the park of I/O and configuration writes.
-- ``lrc_axi_out_window.sv``: window match and translation offsets.
+- ``lrc_axi_out_window.sv``: window registers, window match and translation
+  offsets.
 - ``lrc_outbound_pkg.sv``: tickets and tag information shared with lrc_tag_tracker.
 
 Ports
@@ -89,6 +92,12 @@ hitting window wins. The translated address is the AXI address plus
 ``target - base`` in 4 KB pages, so the low 12 bits pass unchanged. An address
 outside every window is answered with DECERR and makes no TLP.
 
+The window settings are copied into flops beside the match, so the compare
+starts at a register. The translation offset is taken one cycle after the
+compare, which is also where the translation runs, so a request sees the base
+and the offset of the same cycle. A changed window applies from the second
+cycle after the change.
+
 - Memory windows make MRd and MWr, with a 3-DW header when the translated
   address is below 4 GB and a 4-DW header otherwise.
 - I/O windows make IORd and IOWr with the low 32 bits of the translated address.
@@ -149,10 +158,15 @@ TLP.
 Write path
 ----------
 
-AW goes through the same two decode stages and then waits as the active command
-until its W data has arrived. W beats of a memory write are collected in a fill
-buffer of four beats and handed to an emitter, so one chunk is collected while
-the previous one is sent.
+AW goes through the decode stage (``lrc_axi_out_decode``). Its request
+register has two entries, so ``aw_ready`` comes from flops. At most two AWs
+wait in the request and match registers, because an AW has no ticket there
+while its deadline already runs. The window compare runs on the head of the
+request register, and translation and route are computed from the match
+register. The AW then waits as the active command until its W data has
+arrived. W beats of a memory write are collected in a fill buffer of four
+beats and handed to the emitter, so one chunk is collected while the previous
+one is sent.
 
 - A chunk of a full-width INCR burst ends at the aligned boundary of
   Max_Payload_Size or 256 bytes, whichever is smaller, or at WLAST. A TLP
@@ -164,6 +178,16 @@ the previous one is sent.
   MWr, so every multi-DW TLP has contiguous byte enables and DWs with no strobe
   are never written.
 
+The emitter has two stages. When a chunk moves from the fill buffer, the end
+of the run that would start at each DW is stored in a table beside the data.
+The search stage picks the lowest DW not yet sent, reads its run end from the
+table and loads the run into the send stage, which puts out one beat per
+cycle. The next run is found while the last beat of the current one is
+offered, so runs follow without a gap. A chunk is released with the last beat
+of its last run, and the first run of the next chunk is loaded one cycle
+later. The fill buffer takes no W beat in the cycle in which it hands over a
+complete chunk, so at 256-byte writes the two gaps fall together.
+
 We cap posted payload at 256 bytes even when MPS is larger. The fill buffer then
 needs four beats, and 256-byte TLPs already carry the posted throughput target.
 
@@ -172,7 +196,8 @@ TLP, and lrc_tag_tracker turns it into an early B. A write whose strobes are all
 zero makes no TLP and is done at once. Misses, dropped ECAM writes and refused
 accesses consume their W beats and are done with DECERR, OKAY or SLVERR. In drain
 the emitter withdraws ``p_valid`` (the only case where it drops without a
-handshake), takes and discards W, and reports SLVERR.
+handshake), drops the run in the send stage, takes and discards W, and reports
+SLVERR.
 
 I/O and configuration writes are parked with their one DW in a FIFO of
 ``CFG.np_write_park`` entries and are done (``parked``) at once, so posted
@@ -200,4 +225,5 @@ Verification
 ------------
 
 The unit is verified together with lrc_tag_tracker, see that unit's
-Verification section.
+Verification section. ``test_latency`` checks the budget of four cycles from
+the AR handshake to the first NP beat offered.

@@ -51,15 +51,6 @@ module lrc_axi_out_read
     LOCAL_DONE = 2'd3
   } local_state_e;
 
-  typedef enum logic [2:0] {
-    ROUTE_MISS = 3'd0,
-    ROUTE_MEM = 3'd1,
-    ROUTE_NP = 3'd2,
-    ROUTE_LOCAL = 3'd3,
-    ROUTE_ALL_ONES = 3'd4,
-    ROUTE_SLVERR = 3'd5
-  } route_e;
-
   // ===========================================================================
   // AR REGISTER AND PACING
   // ===========================================================================
@@ -212,13 +203,13 @@ module lrc_axi_out_read
     end else if (gen_kind == WIN_IO) begin
       route = ROUTE_NP;
     end else if (ecam_bus == settings.primary_bus) begin
-      route = (ecam_device == '0 && ecam_function == '0) ? ROUTE_LOCAL : ROUTE_ALL_ONES;
+      route = (ecam_device == '0 && ecam_function == '0) ? ROUTE_LOCAL : ROUTE_ABSENT;
     end else if (ecam_bus == settings.secondary_bus) begin
-      route = (ecam_device == '0) ? ROUTE_NP : ROUTE_ALL_ONES;
+      route = (ecam_device == '0) ? ROUTE_NP : ROUTE_ABSENT;
     end else if (ecam_bus > settings.secondary_bus && ecam_bus <= settings.subordinate_bus) begin
       route = ROUTE_NP;
     end else begin
-      route = ROUTE_ALL_ONES;
+      route = ROUTE_ABSENT;
     end
   end
 
@@ -387,11 +378,11 @@ module lrc_axi_out_read
     ticket.local_data = local_data;
     ticket.accepted   = gen_time;
     case (route)
-      ROUTE_MISS:     ticket.answer = ANSWER_DECERR;
-      ROUTE_LOCAL:    ticket.answer = ANSWER_LOCAL;
-      ROUTE_ALL_ONES: ticket.answer = ANSWER_ALL_ONES;
-      ROUTE_SLVERR:   ticket.answer = ANSWER_SLVERR;
-      default:        ticket.answer = ANSWER_TAGS;
+      ROUTE_MISS:   ticket.answer = ANSWER_DECERR;
+      ROUTE_LOCAL:  ticket.answer = ANSWER_LOCAL;
+      ROUTE_ABSENT: ticket.answer = ANSWER_ALL_ONES;
+      ROUTE_SLVERR: ticket.answer = ANSWER_SLVERR;
+      default:      ticket.answer = ANSWER_TAGS;
     endcase
   end
 

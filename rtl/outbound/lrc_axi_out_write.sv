@@ -43,183 +43,42 @@ module lrc_axi_out_write
   localparam int unsigned CHUNK_DW = CHUNK_BEATS * DW_PER_BEAT;
   localparam int unsigned POS_BITS = $clog2(CHUNK_DW);
 
-  typedef enum logic [2:0] {
-    ROUTE_MISS = 3'd0,
-    ROUTE_MEM = 3'd1,
-    ROUTE_NP = 3'd2,
-    ROUTE_LOCAL = 3'd3,
-    ROUTE_DROP = 3'd4,
-    ROUTE_SLVERR = 3'd5
-  } route_e;
-
   typedef struct packed {
     logic [BYTES_PER_BEAT-1:0][7:0] data;
     logic [BYTES_PER_BEAT-1:0]      strb;
   } chunk_beat_t;
 
   // ===========================================================================
-  // AW REGISTER AND DECODE
+  // AW DECODE
   // ===========================================================================
-  logic               aw_held;
-  logic               aw_advance;
-  logic [ID_BITS-1:0] aw_id;
-  logic [       63:0] aw_address;
-  logic [        7:0] aw_len;
-  logic [        2:0] aw_size;
-  logic [        1:0] aw_burst;
-  logic [       31:0] aw_time;
-  logic               aw_take;
+  logic     dec_valid;
+  logic     dec_ready;
+  logic     dec_advance;
+  decoded_t dec;
+  logic     decode_busy;
 
-  assign aw_ready = rst_n && (!aw_held || aw_advance);
-  assign aw_take  = s_axi_req.aw_valid && aw_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_held <= 1'b0;
-    end else if (aw_take) begin
-      aw_held <= 1'b1;
-    end else if (aw_advance) begin
-      aw_held <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aw_take) begin
-      aw_id      <= ID_BITS'(s_axi_req.aw.id);
-      aw_address <= s_axi_req.aw.addr;
-      aw_len     <= s_axi_req.aw.len;
-      aw_size    <= s_axi_req.aw.size;
-      aw_burst   <= s_axi_req.aw.burst;
-      aw_time    <= now;
-    end
-  end
-
-  logic                                 window_hit;
-  window_kind_e                         window_kind;
-  logic         [NUM_WINDOWS-1:0]       window_select;
-  logic         [NUM_WINDOWS-1:0][51:0] offset_page;
-
-  lrc_axi_out_window u_window (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .settings   (settings),
-      .address    (aw_address),
-      .hit        (window_hit),
-      .kind       (window_kind),
-      .select     (window_select),
-      .offset_page(offset_page)
+  // verilator lint_off PINCONNECTEMPTY
+  lrc_axi_out_decode #(
+      .axi_req_t(axi_req_t),
+      .WRITE    (1'b1),
+      .LIMIT    (2)
+  ) u_decode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .settings     (settings),
+      .now          (now),
+      .s_axi_req    (s_axi_req),
+      .request_valid(s_axi_req.aw_valid),
+      .request_ready(aw_ready),
+      .head_valid   (),
+      .head_advance (),
+      .head         (),
+      .decoded_valid(dec_valid),
+      .decoded_ready(dec_ready),
+      .decoded      (dec),
+      .busy         (decode_busy)
   );
-
-  // decoded AW, waiting for translation and its ticket
-  logic                           dec_valid;
-  logic                           dec_advance;
-  logic         [    ID_BITS-1:0] dec_id;
-  logic         [           63:0] dec_address;
-  logic         [            7:0] dec_len;
-  logic         [            2:0] dec_size;
-  logic         [            1:0] dec_burst;
-  logic         [           31:0] dec_time;
-  logic                           dec_hit;
-  window_kind_e                   dec_kind;
-  logic         [NUM_WINDOWS-1:0] dec_select;
-
-  assign aw_advance = aw_held && (!dec_valid || dec_advance);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_valid <= 1'b0;
-    end else if (aw_advance) begin
-      dec_valid <= 1'b1;
-    end else if (dec_advance) begin
-      dec_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aw_advance) begin
-      dec_id      <= aw_id;
-      dec_address <= aw_address;
-      dec_len     <= aw_len;
-      dec_size    <= aw_size;
-      dec_burst   <= aw_burst;
-      dec_time    <= aw_time;
-      dec_hit     <= window_hit;
-      dec_kind    <= window_kind;
-      dec_select  <= window_select;
-    end
-  end
-
-  // ===========================================================================
-  // TRANSLATION AND ROUTE
-  // ===========================================================================
-  logic   [51:0] page_offset;
-  logic   [51:0] dec_page;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the page offset and the ECAM fields are read.
-  logic   [63:0] translated;
-  // verilator lint_on UNUSEDSIGNAL
-  logic   [ 7:0] ecam_bus;
-  logic   [ 4:0] ecam_device;
-  logic   [ 2:0] ecam_function;
-  logic          one_dw;
-  route_e        dec_route;
-
-  always_comb begin
-    page_offset = '0;
-    for (int i = 0; i < NUM_WINDOWS; i++) begin
-      if (dec_select[i]) begin
-        page_offset = offset_page[i];
-      end
-    end
-  end
-
-  assign dec_page = dec_address[63:12] + page_offset;
-  assign translated = {dec_page, dec_address[11:0]};
-  assign ecam_bus = translated[27:20];
-  assign ecam_device = translated[19:15];
-  assign ecam_function = translated[14:12];
-  assign one_dw        = dec_len == 8'd0 && dec_size <= 3'd2 &&
-                         ({1'b0, dec_address[1:0]} + (3'd1 << dec_size)) <= 3'd4;
-
-  always_comb begin
-    dec_route = ROUTE_MISS;
-    if (drain.drain) begin
-      dec_route = ROUTE_SLVERR;
-    end else if (!dec_hit) begin
-      dec_route = ROUTE_MISS;
-    end else if (dec_kind == WIN_MEM) begin
-      dec_route = ROUTE_MEM;
-    end else if (!one_dw) begin
-      dec_route = ROUTE_SLVERR;
-    end else if (dec_kind == WIN_IO) begin
-      dec_route = ROUTE_NP;
-    end else if (ecam_bus == settings.primary_bus) begin
-      dec_route = (ecam_device == '0 && ecam_function == '0) ? ROUTE_LOCAL : ROUTE_DROP;
-    end else if (ecam_bus == settings.secondary_bus) begin
-      dec_route = (ecam_device == '0) ? ROUTE_NP : ROUTE_DROP;
-    end else if (ecam_bus > settings.secondary_bus && ecam_bus <= settings.subordinate_bus) begin
-      dec_route = ROUTE_NP;
-    end else begin
-      dec_route = ROUTE_DROP;
-    end
-  end
-
-  // NP header, completed with the tag when the write leaves the park
-  tlp_hdr_t np_header;
-
-  always_comb begin
-    np_header              = '0;
-    np_header.requester_id = settings.requester_id;
-    np_header.length       = 10'd1;
-    if (dec_kind == WIN_IO) begin
-      np_header.fmt_type = FT_IOWR;
-      np_header.address  = {32'h0, translated[31:2], 2'b00};
-    end else begin
-      np_header.fmt_type     = (ecam_bus != settings.secondary_bus) ? FT_CFGWR1 : FT_CFGWR0;
-      np_header.target_id    = {ecam_bus, ecam_device, ecam_function};
-      np_header.cfg_register = translated[11:2];
-    end
-  end
+  // verilator lint_on PINCONNECTEMPTY
 
   // ===========================================================================
   // ACTIVE COMMAND
@@ -228,6 +87,7 @@ module lrc_axi_out_write
   logic            cmd_finish;
   route_e          cmd_route;
   logic     [51:0] cmd_page;
+  logic            cmd_above_4g;
   logic     [11:0] cmd_address;
   logic     [ 8:0] cmd_beats;
   logic     [ 2:0] cmd_size;
@@ -236,10 +96,11 @@ module lrc_axi_out_write
   tlp_hdr_t        cmd_np_header;
   logic     [ 3:0] cmd_dw_lane;
 
-  assign dec_advance  = dec_valid && (!cmd_valid || cmd_finish) && ticket_ready;
+  assign dec_ready    = (!cmd_valid || cmd_finish) && ticket_ready;
+  assign dec_advance  = dec_valid && dec_ready;
   assign ticket_valid = dec_valid && (!cmd_valid || cmd_finish);
-  assign ticket_id    = dec_id;
-  assign ticket_time  = dec_time;
+  assign ticket_id    = dec.command.id;
+  assign ticket_time  = dec.command.accepted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,15 +114,16 @@ module lrc_axi_out_write
 
   always_ff @(posedge clk) begin
     if (dec_advance) begin
-      cmd_route     <= dec_route;
-      cmd_page      <= dec_page;
-      cmd_address   <= dec_address[11:0];
-      cmd_beats     <= {1'b0, dec_len} + 9'd1;
-      cmd_size      <= dec_size;
-      cmd_burst     <= dec_burst;
-      cmd_merge     <= dec_burst == AXI_BURST_INCR && dec_size == 3'd6;
-      cmd_np_header <= np_header;
-      cmd_dw_lane   <= dec_address[5:2];
+      cmd_route     <= drain.drain ? ROUTE_SLVERR : dec.route;
+      cmd_page      <= dec.page;
+      cmd_above_4g  <= dec.above_4g;
+      cmd_address   <= dec.command.address[11:0];
+      cmd_beats     <= {1'b0, dec.command.len} + 9'd1;
+      cmd_size      <= dec.command.size;
+      cmd_burst     <= dec.command.burst;
+      cmd_merge     <= dec.command.burst == AXI_BURST_INCR && dec.command.size == 3'd6;
+      cmd_np_header <= np_header(dec, 1'b1, settings.requester_id);
+      cmd_dw_lane   <= dec.command.address[5:2];
     end
   end
 
@@ -289,6 +151,7 @@ module lrc_axi_out_write
   logic        [$clog2(CHUNK_BEATS+1)-1:0] fill_count;
   logic        [                      5:0] fill_line;
   logic        [                     51:0] fill_page;
+  logic                                    fill_above_4g;
   logic                                    fill_last;
   logic                                    fill_marker;
   logic                                    fill_parked;
@@ -381,7 +244,7 @@ module lrc_axi_out_write
       end
       if (dec_advance) begin
         beat_count   <= '0;
-        beat_address <= dec_address[11:0];
+        beat_address <= dec.command.address[11:0];
         marker_sent  <= 1'b0;
         local_done   <= 1'b0;
       end else if (w_take) begin
@@ -427,8 +290,9 @@ module lrc_axi_out_write
   always_ff @(posedge clk) begin
     if (w_take && cmd_route == ROUTE_MEM) begin
       if (fill_count == '0) begin
-        fill_line <= beat_address[11:6];
-        fill_page <= cmd_page;
+        fill_line     <= beat_address[11:6];
+        fill_page     <= cmd_page;
+        fill_above_4g <= cmd_above_4g;
         for (int b = 0; b < CHUNK_BEATS; b++) begin
           fill_beat[b].strb <= '0;
         end
@@ -458,176 +322,210 @@ module lrc_axi_out_write
   end
 
   // ===========================================================================
-  // EMITTER
+  // CHUNK LOAD
   // ===========================================================================
-  logic                          emit_valid;
-  logic     [CHUNK_DW-1:0][31:0] emit_dw;
-  logic     [CHUNK_DW-1:0]       emit_nonzero;
-  logic     [CHUNK_DW-1:0]       emit_full;
-  logic     [CHUNK_DW-1:0]       emit_start_ok;
-  logic     [CHUNK_DW-1:0]       emit_end_ok;
-  logic     [CHUNK_DW-1:0][ 3:0] emit_be;
-  logic     [         5:0]       emit_line;
-  logic     [        51:0]       emit_page;
-  logic                          emit_last;
-  logic                          emit_marker;
-  logic                          emit_parked;
-  logic     [         1:0]       emit_resp;
-  logic     [  POS_BITS:0]       emit_pos;  // next DW to look at, CHUNK_DW when done
-  logic                          sending;
-  logic     [POS_BITS-1:0]       run_start;
-  logic     [POS_BITS-1:0]       run_end;
-  logic     [POS_BITS-1:0]       run_beat;
+  // A run that starts at DW i ends at load_run_end[i]. The table is built
+  // while the chunk moves from the fill buffer, so the run search in the
+  // emitter is one priority pick and one table read.
+  logic [CHUNK_DW-1:0][         3:0] load_be;
+  logic [CHUNK_DW-1:0]               load_nonzero;
+  logic [CHUNK_DW-1:0]               load_full;
+  logic [CHUNK_DW-1:0]               load_start_ok;
+  logic [CHUNK_DW-1:0]               load_end_ok;
+  logic [CHUNK_DW-1:0][POS_BITS-1:0] load_run_end;
+  logic [CHUNK_DW-1:0]               scan_stop     [POS_BITS+1];  // a DW above i breaks the run
+  logic [CHUNK_DW-1:0][POS_BITS-1:0] scan_end      [POS_BITS+1];  // last DW of the run then
 
-  logic                          found;
-  logic     [POS_BITS-1:0]       start_dw;
-  logic     [POS_BITS-1:0]       end_dw;
-  logic                          any_after;
-  logic     [POS_BITS-1:0]       cur_start;
-  logic     [POS_BITS-1:0]       cur_end;
-  logic     [POS_BITS-1:0]       cur_base;
-  logic                          cur_eop;
-  logic                          emit_release;
-  logic                          p_take;
-  logic                          discard;
-  tlp_hdr_t                      run_header;
-  logic     [         9:0]       run_dw_address;
-
-  assign emit_loaded = fill_valid && (!emit_valid || emit_release);
-  assign discard     = drain.drain || emit_resp != AXI_RESP_OKAY;
-
-  // run search from emit_pos
   always_comb begin
-    found    = 1'b0;
-    start_dw = '0;
-    for (int i = CHUNK_DW - 1; i >= 0; i--) begin
-      if (emit_nonzero[i] && (POS_BITS + 1)'(i) >= emit_pos) begin
-        found    = 1'b1;
-        start_dw = POS_BITS'(i);
+    for (int i = 0; i < CHUNK_DW; i++) begin
+      load_be[i] = (fill_marker || i / DW_PER_BEAT >= int'(fill_count)) ? 4'h0
+                   : fill_beat[i/DW_PER_BEAT].strb[4*(i%DW_PER_BEAT)+:4];
+      load_nonzero[i] = load_be[i] != 4'h0;
+      load_full[i] = load_be[i] == 4'hF;
+      load_start_ok[i] = load_be[i] == 4'hF || load_be[i] == 4'hE || load_be[i] == 4'hC ||
+                         load_be[i] == 4'h8;
+      load_end_ok[i]   = load_be[i] == 4'hF || load_be[i] == 4'h7 || load_be[i] == 4'h3 ||
+                         load_be[i] == 4'h1;
+    end
+
+    // nearest DW above i that is not full, by doubling
+    for (int i = 0; i < CHUNK_DW; i++) begin
+      if (i < CHUNK_DW - 1) begin
+        scan_stop[0][i] = !load_full[i+1];
+        scan_end[0][i]  = load_end_ok[i+1] ? POS_BITS'(i + 1) : POS_BITS'(i);
+      end else begin
+        scan_stop[0][i] = 1'b0;
+        scan_end[0][i]  = POS_BITS'(i);
       end
     end
-    end_dw = start_dw;
-    if (emit_start_ok[start_dw]) begin
-      end_dw = POS_BITS'(CHUNK_DW - 1);
-      for (int i = CHUNK_DW - 1; i >= 0; i--) begin
-        if (POS_BITS'(i) > start_dw && !emit_full[i]) begin
-          end_dw = emit_end_ok[i] ? POS_BITS'(i) : POS_BITS'(i - 1);
+    for (int level = 1; level <= POS_BITS; level++) begin
+      for (int i = 0; i < CHUNK_DW; i++) begin
+        scan_stop[level][i] = scan_stop[level-1][i];
+        scan_end[level][i]  = scan_end[level-1][i];
+        if (!scan_stop[level-1][i] && i + (1 << (level - 1)) < CHUNK_DW) begin
+          scan_stop[level][i] = scan_stop[level-1][i+(1<<(level-1))];
+          scan_end[level][i]  = scan_end[level-1][i+(1<<(level-1))];
         end
       end
     end
-  end
 
-  assign cur_start = sending ? run_start : start_dw;
-  assign cur_end   = sending ? run_end : end_dw;
-  assign cur_base  = cur_start + (run_beat << 4);
-  assign cur_eop   = (cur_end - cur_base) < POS_BITS'(DW_PER_BEAT);
-
-  always_comb begin
-    any_after = 1'b0;
     for (int i = 0; i < CHUNK_DW; i++) begin
-      if (emit_nonzero[i] && POS_BITS'(i) > cur_end) begin
-        any_after = 1'b1;
+      if (!load_start_ok[i]) begin
+        load_run_end[i] = POS_BITS'(i);
+      end else if (scan_stop[POS_BITS][i]) begin
+        load_run_end[i] = scan_end[POS_BITS][i];
+      end else begin
+        load_run_end[i] = POS_BITS'(CHUNK_DW - 1);
       end
     end
   end
 
-  assign run_dw_address = {emit_line, 4'd0} + 10'(cur_start);
+  // ===========================================================================
+  // EMITTER, RUN SEARCH
+  // ===========================================================================
+  logic                              emit_valid;
+  logic [CHUNK_DW-1:0][        31:0] emit_dw;
+  logic [CHUNK_DW-1:0][         3:0] emit_be;
+  logic [CHUNK_DW-1:0]               emit_remaining;  // DWs not yet in a run
+  logic [CHUNK_DW-1:0][POS_BITS-1:0] emit_run_end;
+  logic [         5:0]               emit_line;
+  logic [        51:0]               emit_page;
+  logic                              emit_above_4g;
+  logic                              emit_last;
+  logic                              emit_marker;
+  logic                              emit_parked;
+  logic [         1:0]               emit_resp;
+  logic                              emit_release;
+  logic                              discard;
+  logic                              chunk_done;
+
+  logic                              found;
+  logic [POS_BITS-1:0]               start_dw;
+  logic [POS_BITS-1:0]               end_dw;
+  logic [CHUNK_DW-1:0]               after_end;
+  logic                              find;
+
+  assign emit_loaded = fill_valid && (!emit_valid || emit_release);
+  assign discard     = drain.drain || emit_resp != AXI_RESP_OKAY;
+  assign found       = emit_remaining != '0;
 
   always_comb begin
-    run_header              = '0;
-    run_header.fmt_type     = (emit_page[51:20] == '0) ? FT_MWR32 : FT_MWR64;
-    run_header.requester_id = settings.requester_id;
-    run_header.length       = 10'(cur_end - cur_start) + 10'd1;
-    run_header.first_be     = emit_be[cur_start];
-    run_header.last_be      = (cur_end == cur_start) ? 4'h0 : emit_be[cur_end];
-    run_header.address      = {emit_page, run_dw_address, 2'b00};
+    start_dw = '0;
+    for (int i = CHUNK_DW - 1; i >= 0; i--) begin
+      if (emit_remaining[i]) begin
+        start_dw = POS_BITS'(i);
+      end
+    end
   end
 
-  assign p_valid = emit_valid && !emit_marker && found && !discard;
-  assign p_take  = p_valid && p_ready;
+  assign end_dw    = emit_run_end[start_dw];
+  assign after_end = emit_remaining & (({CHUNK_DW{1'b1}} << end_dw) << 1);
+
+  // ===========================================================================
+  // EMITTER, RUN SEND
+  // ===========================================================================
+  logic                run_valid;
+  logic                run_first;
+  logic [POS_BITS-1:0] run_base;  // first DW of the current beat
+  logic [         1:0] run_beats_left;
+  logic [         6:0] run_length;
+  logic [         3:0] run_first_be;
+  logic [         3:0] run_last_be;
+  logic [         9:0] run_dw_address;
+  logic                run_eop;
+  logic                run_done;
+  logic                p_take;
+
+  assign run_eop  = run_beats_left == '0;
+  assign p_valid  = run_valid && !discard;
+  assign p_take   = p_valid && p_ready;
+  assign run_done = p_take && run_eop;
+  assign find     = emit_valid && !emit_marker && !discard && found && (!run_valid || run_done);
 
   always_comb begin
-    p_tlp     = '0;
-    p_tlp.hdr = run_header;
-    p_tlp.sop = !sending;
-    p_tlp.eop = cur_eop;
-    p_tlp.bad = 1'b0;
+    p_tlp                  = '0;
+    p_tlp.hdr.fmt_type     = emit_above_4g ? FT_MWR64 : FT_MWR32;
+    p_tlp.hdr.requester_id = settings.requester_id;
+    p_tlp.hdr.length       = 10'(run_length);
+    p_tlp.hdr.first_be     = run_first_be;
+    p_tlp.hdr.last_be      = run_last_be;
+    p_tlp.hdr.address      = {emit_page, run_dw_address, 2'b00};
+    p_tlp.sop              = run_first;
+    p_tlp.eop              = run_eop;
+    p_tlp.bad              = 1'b0;
     for (int j = 0; j < DW_PER_BEAT; j++) begin
-      p_tlp.data[32*j+:32] = emit_dw[cur_base+POS_BITS'(j)];
+      p_tlp.data[32*j+:32] = emit_dw[run_base+POS_BITS'(j)];
     end
   end
 
   // the chunk leaves with its last run, or at once when it holds nothing to send
-  always_comb begin
-    emit_release = 1'b0;
-    if (emit_valid) begin
-      if (emit_marker || discard || !found) begin
-        emit_release = !emit_last || done_ready;
-      end else if (p_take && cur_eop && !any_after) begin
-        emit_release = !emit_last || done_ready;
-      end
-    end
-  end
-
-  assign done_valid  = emit_valid && emit_last &&
-                       (emit_marker || discard || !found || (p_take && cur_eop && !any_after));
+  assign chunk_done   = emit_valid &&
+                        (emit_marker || discard || (!found && (!run_valid || run_done)));
+  assign emit_release = chunk_done && (!emit_last || done_ready);
+  assign done_valid = chunk_done && emit_last;
   assign done.parked = emit_parked;
   assign done.resp = (drain.drain && !emit_marker) ? AXI_RESP_SLVERR : emit_resp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      emit_valid <= 1'b0;
-      emit_pos   <= '0;
-      sending    <= 1'b0;
-      run_beat   <= '0;
-      run_start  <= '0;
-      run_end    <= '0;
+      emit_valid     <= 1'b0;
+      emit_remaining <= '0;
+      run_valid      <= 1'b0;
+      run_first      <= 1'b0;
+      run_base       <= '0;
+      run_beats_left <= '0;
     end else begin
       if (emit_loaded) begin
-        emit_valid <= 1'b1;
-        emit_pos   <= '0;
-        sending    <= 1'b0;
-        run_beat   <= '0;
+        emit_valid     <= 1'b1;
+        emit_remaining <= load_nonzero;
       end else if (emit_release) begin
         emit_valid <= 1'b0;
+      end else if (find) begin
+        emit_remaining <= after_end;
+      end
+
+      if (emit_release || (run_done && !find)) begin
+        run_valid <= 1'b0;
+      end else if (find) begin
+        run_valid      <= 1'b1;
+        run_first      <= 1'b1;
+        run_base       <= start_dw;
+        run_beats_left <= 2'((end_dw - start_dw) >> 4);
       end else if (p_take) begin
-        if (cur_eop) begin
-          sending  <= 1'b0;
-          run_beat <= '0;
-          emit_pos <= (POS_BITS + 1)'(cur_end) + 1'b1;
-        end else begin
-          sending   <= 1'b1;
-          run_start <= cur_start;
-          run_end   <= cur_end;
-          run_beat  <= run_beat + 1'b1;
-        end
+        run_first      <= 1'b0;
+        run_base       <= run_base + POS_BITS'(DW_PER_BEAT);
+        run_beats_left <= run_beats_left - 2'd1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (find) begin
+      run_length     <= 7'(end_dw - start_dw) + 7'd1;
+      run_first_be   <= emit_be[start_dw];
+      run_last_be    <= (end_dw == start_dw) ? 4'h0 : emit_be[end_dw];
+      run_dw_address <= {emit_line, 4'd0} + 10'(start_dw);
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (emit_loaded) begin
-      emit_line   <= fill_line;
-      emit_page   <= fill_page;
-      emit_last   <= fill_last;
-      emit_marker <= fill_marker;
-      emit_parked <= fill_parked;
-      emit_resp   <= fill_resp;
+      emit_line     <= fill_line;
+      emit_page     <= fill_page;
+      emit_above_4g <= fill_above_4g;
+      emit_last     <= fill_last;
+      emit_marker   <= fill_marker;
+      emit_parked   <= fill_parked;
+      emit_resp     <= fill_resp;
+      emit_be       <= load_be;
+      emit_run_end  <= load_run_end;
       for (int i = 0; i < CHUNK_DW; i++) begin
-        logic [3:0] be;
-        be = (fill_marker || i / DW_PER_BEAT >= int'(fill_count)) ? 4'h0
-             : fill_beat[i/DW_PER_BEAT].strb[4*(i%DW_PER_BEAT)+:4];
-        emit_dw[i]       <= fill_beat[i/DW_PER_BEAT].data[4*(i%DW_PER_BEAT)+:4];
-        emit_be[i]       <= be;
-        emit_nonzero[i]  <= be != 4'h0;
-        emit_full[i]     <= be == 4'hF;
-        emit_start_ok[i] <= be == 4'hF || be == 4'hE || be == 4'hC || be == 4'h8;
-        emit_end_ok[i]   <= be == 4'hF || be == 4'h7 || be == 4'h3 || be == 4'h1;
+        emit_dw[i] <= fill_beat[i/DW_PER_BEAT].data[4*(i%DW_PER_BEAT)+:4];
       end
     end
   end
 
-  assign busy = aw_held || dec_valid || cmd_valid || fill_valid || emit_valid;
+  assign busy = decode_busy || cmd_valid || fill_valid || emit_valid;
 
   // ===========================================================================
   // ASSERTIONS
@@ -642,7 +540,14 @@ module lrc_axi_out_write
   // W last matches the burst length
   assert property (@(posedge clk) disable iff (!rst_n) w_take |-> s_axi_req.w.last == w_last);
 
-  assert property (@(posedge clk) disable iff (!rst_n) p_take && !sending |-> found);
+  // a run is one TLP: contiguous enables, inside the chunk
+  assert property (@(posedge clk) disable iff (!rst_n)
+      find |-> end_dw >= start_dw && emit_be[start_dw] != 4'h0 && (end_dw == start_dw || (
+      emit_be[start_dw][3] && emit_be[end_dw][0])));
+
+  // the release of a chunk with a run in flight is a discard
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit_release && run_valid && !run_done |-> discard);
 `endif
 
 endmodule

@@ -63,4 +63,59 @@ package lrc_outbound_pkg;
     logic [1:0] resp;
   } write_done_t;
 
+  // ===========================================================================
+  // ADDRESS DECODE
+  // ===========================================================================
+  typedef enum logic [2:0] {
+    ROUTE_MISS   = 3'd0,
+    ROUTE_MEM    = 3'd1,
+    ROUTE_NP     = 3'd2,  // I/O or configuration request with a tag
+    ROUTE_LOCAL  = 3'd3,  // the root port's own configuration space
+    ROUTE_ABSENT = 3'd4,  // no such function: reads all-ones, writes dropped
+    ROUTE_SLVERR = 3'd5
+  } route_e;
+
+  // An AR or AW as held by the decode stages
+  typedef struct packed {
+    axi_id_t     id;
+    logic [63:0] address;
+    logic [7:0]  len;
+    logic [2:0]  size;
+    logic [1:0]  burst;
+    logic [31:0] accepted;  // cycle of the handshake
+  } command_t;
+
+  typedef struct packed {
+    command_t     command;
+    route_e       route;     // drain not applied
+    window_kind_e kind;
+    logic [51:0]  page;      // translated 4 KB page
+    logic         above_4g;  // a memory request needs a 4-DW header
+    logic         type1;     // configuration request past the secondary bus
+  } decoded_t;
+
+  // I/O or configuration header without tag and byte enables
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the kind, the page and the address are read.
+  function automatic tlp_hdr_t np_header(decoded_t decoded, logic write, logic [15:0] requester_id);
+    tlp_hdr_t header;
+    header              = '0;
+    header.requester_id = requester_id;
+    header.length       = 10'd1;
+    if (decoded.kind == WIN_IO) begin
+      header.fmt_type = write ? FT_IOWR : FT_IORD;
+      header.address  = {32'h0, decoded.page[19:0], decoded.command.address[11:2], 2'b00};
+    end else begin
+      if (decoded.type1) begin
+        header.fmt_type = write ? FT_CFGWR1 : FT_CFGRD1;
+      end else begin
+        header.fmt_type = write ? FT_CFGWR0 : FT_CFGRD0;
+      end
+      header.target_id    = decoded.page[15:0];
+      header.cfg_register = decoded.command.address[11:2];
+    end
+    return header;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
 endpackage

@@ -1,0 +1,233 @@
+// Address decode of AR or AW: request register, window match, translation and ECAM route.
+module lrc_axi_out_decode
+  import lrc_pkg::*;
+  import lrc_outbound_pkg::*;
+#(
+    parameter type axi_req_t = lrc_pkg::axi_req_t,
+    parameter bit WRITE = 1'b0,  // decode AW, else AR
+    parameter int unsigned LIMIT = 2  // requests held here, 1 or 2
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  settings_t        settings,
+    input  logic      [31:0] now,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the address channel of this path is read.
+    input  axi_req_t         s_axi_req,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic             request_valid,
+    output logic             request_ready,
+    // request register, for the consumer's own precomputation
+    output logic             head_valid,
+    output logic             head_advance,
+    output command_t         head,
+    // matched request with its translation and route
+    output logic             decoded_valid,
+    input  logic             decoded_ready,
+    output decoded_t         decoded,
+    output logic             busy
+);
+
+  // ===========================================================================
+  // REQUEST REGISTER
+  // ===========================================================================
+  command_t request;
+
+  always_comb begin
+    request = '0;
+    if (WRITE) begin
+      request.id      = ID_BITS'(s_axi_req.aw.id);
+      request.address = s_axi_req.aw.addr;
+      request.len     = s_axi_req.aw.len;
+      request.size    = s_axi_req.aw.size;
+      request.burst   = s_axi_req.aw.burst;
+    end else begin
+      request.id      = ID_BITS'(s_axi_req.ar.id);
+      request.address = s_axi_req.ar.addr;
+      request.len     = s_axi_req.ar.len;
+      request.size    = s_axi_req.ar.size;
+      request.burst   = s_axi_req.ar.burst;
+    end
+    request.accepted = now;
+  end
+
+  // Two entries, so that the ready toward AXI is a flop and the next request
+  // can be taken while the register moves on. A request here has no ticket
+  // yet while its deadline already runs, so the requests held here and in the
+  // match register are limited to LIMIT.
+  logic       fifo_ready;
+  logic       room;
+  logic [1:0] held;
+  logic [1:0] held_next;
+  logic [1:0] request_count;
+  logic       request_take;
+  logic       decoded_take;
+
+  assign request_ready = fifo_ready && room;
+  assign request_take  = request_valid && request_ready;
+  assign decoded_take  = decoded_valid && decoded_ready;
+
+  always_comb begin
+    held_next = held;
+    if (request_take && !decoded_take) begin
+      held_next = held + 2'd1;
+    end else if (decoded_take && !request_take) begin
+      held_next = held - 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+      room <= 1'b0;
+    end else begin
+      held <= held_next;
+      room <= held_next < 2'(LIMIT);
+    end
+  end
+
+  lrc_fifo #(
+      .T    (command_t),
+      .DEPTH(2)
+  ) u_request (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (request_valid && room),
+      .in_ready (fifo_ready),
+      .in_data  (request),
+      .out_valid(head_valid),
+      .out_ready(head_advance),
+      .out_data (head),
+      .count    (request_count)
+  );
+
+  // ===========================================================================
+  // WINDOW MATCH
+  // ===========================================================================
+  logic                                 window_hit;
+  window_kind_e                         window_kind;
+  logic         [NUM_WINDOWS-1:0]       window_select;
+  logic         [NUM_WINDOWS-1:0][51:0] offset_page;
+
+  lrc_axi_out_window u_window (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .settings   (settings),
+      .address    (head.address),
+      .hit        (window_hit),
+      .kind       (window_kind),
+      .select     (window_select),
+      .offset_page(offset_page)
+  );
+
+  command_t                       match_command;
+  logic                           match_hit;
+  window_kind_e                   match_kind;
+  logic         [NUM_WINDOWS-1:0] match_select;
+
+  assign head_advance = head_valid && (!decoded_valid || decoded_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decoded_valid <= 1'b0;
+    end else if (head_advance) begin
+      decoded_valid <= 1'b1;
+    end else if (decoded_ready) begin
+      decoded_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_advance) begin
+      match_command <= head;
+      match_hit     <= window_hit;
+      match_kind    <= window_kind;
+      match_select  <= window_select;
+    end
+  end
+
+  // ===========================================================================
+  // TRANSLATION AND ROUTE
+  // ===========================================================================
+  logic   [51:0] page_offset;
+  logic   [51:0] page;
+  logic   [ 7:0] ecam_bus;
+  logic   [ 4:0] ecam_device;
+  logic   [ 2:0] ecam_function;
+  logic          one_dw;
+  route_e        route;
+
+  always_comb begin
+    page_offset = '0;
+    for (int i = 0; i < NUM_WINDOWS; i++) begin
+      if (match_select[i]) begin
+        page_offset = offset_page[i];
+      end
+    end
+  end
+
+  assign page = match_command.address[63:12] + page_offset;
+  assign ecam_bus = page[15:8];
+  assign ecam_device = page[7:3];
+  assign ecam_function = page[2:0];
+  assign one_dw        = match_command.len == 8'd0 && match_command.size <= 3'd2 &&
+                         ({1'b0, match_command.address[1:0]} + (3'd1 << match_command.size)) <= 3'd4;
+
+  always_comb begin
+    route = ROUTE_MISS;
+    if (!match_hit) begin
+      route = ROUTE_MISS;
+    end else if (match_kind == WIN_MEM) begin
+      route = ROUTE_MEM;
+    end else if (!one_dw) begin
+      route = ROUTE_SLVERR;
+    end else if (match_kind == WIN_IO) begin
+      route = ROUTE_NP;
+    end else if (ecam_bus == settings.primary_bus) begin
+      route = (ecam_device == '0 && ecam_function == '0) ? ROUTE_LOCAL : ROUTE_ABSENT;
+    end else if (ecam_bus == settings.secondary_bus) begin
+      route = (ecam_device == '0) ? ROUTE_NP : ROUTE_ABSENT;
+    end else if (ecam_bus > settings.secondary_bus && ecam_bus <= settings.subordinate_bus) begin
+      route = ROUTE_NP;
+    end else begin
+      route = ROUTE_ABSENT;
+    end
+  end
+
+  always_comb begin
+    decoded          = '0;
+    decoded.command  = match_command;
+    decoded.route    = route;
+    decoded.kind     = match_kind;
+    decoded.page     = page;
+    decoded.above_4g = page[51:20] != '0;
+    decoded.type1    = ecam_bus != settings.secondary_bus;
+  end
+
+  assign busy = head_valid || decoded_valid;
+
+  // ===========================================================================
+  // ASSERTIONS
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // the count of held requests matches the two stages
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held <= 2'(LIMIT) && held == request_count + 2'(decoded_valid));
+
+  // a decoded request is held until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoded_valid && !decoded_ready |=> decoded_valid && $stable(
+      decoded.command
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) decoded_valid |-> $onehot0(
+      match_select
+  ) && (match_hit == (match_select != '0)));
+
+  // only a hit makes a TLP or a local access
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoded_valid && decoded.route != ROUTE_MISS && decoded.route != ROUTE_SLVERR |-> match_hit);
+`endif
+
+endmodule
