@@ -17,10 +17,6 @@ module lrc_axi_out_decode
     // verilator lint_on UNUSEDSIGNAL
     input  logic             request_valid,
     output logic             request_ready,
-    // request register, for the consumer's own precomputation
-    output logic             head_valid,
-    output logic             head_advance,
-    output command_t         head,
     // matched request with its translation and route
     output logic             decoded_valid,
     input  logic             decoded_ready,
@@ -32,6 +28,9 @@ module lrc_axi_out_decode
   // REQUEST REGISTER
   // ===========================================================================
   command_t request;
+  logic     head_valid;
+  logic     head_advance;
+  command_t head;
 
   always_comb begin
     request = '0;

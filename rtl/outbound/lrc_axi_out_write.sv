@@ -57,7 +57,6 @@ module lrc_axi_out_write
   decoded_t dec;
   logic     decode_busy;
 
-  // verilator lint_off PINCONNECTEMPTY
   lrc_axi_out_decode #(
       .axi_req_t(axi_req_t),
       .WRITE    (1'b1),
@@ -70,15 +69,11 @@ module lrc_axi_out_write
       .s_axi_req    (s_axi_req),
       .request_valid(s_axi_req.aw_valid),
       .request_ready(aw_ready),
-      .head_valid   (),
-      .head_advance (),
-      .head         (),
       .decoded_valid(dec_valid),
       .decoded_ready(dec_ready),
       .decoded      (dec),
       .busy         (decode_busy)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // ===========================================================================
   // ACTIVE COMMAND
