@@ -13,13 +13,14 @@ ownership: abc bmc3
 send_at_timeout: smtbmc yices
 
 [script]
-ownership: read_slang -DFORMAL lrc_pkg.sv lrc_fifo.sv lrc_outbound_pkg.sv lrc_tag_table.sv lrc_tag_table_formal.sv --top lrc_tag_table_formal -G SEND_AT_TIMEOUT=0
-send_at_timeout: read_slang -DFORMAL lrc_pkg.sv lrc_fifo.sv lrc_outbound_pkg.sv lrc_tag_table.sv lrc_tag_table_formal.sv --top lrc_tag_table_formal -G SEND_AT_TIMEOUT=1
+ownership: read_slang -DFORMAL lrc_pkg.sv lrc_fifo.sv lrc_regfile.sv lrc_outbound_pkg.sv lrc_tag_table.sv lrc_tag_table_formal.sv --top lrc_tag_table_formal -G SEND_AT_TIMEOUT=0
+send_at_timeout: read_slang -DFORMAL lrc_pkg.sv lrc_fifo.sv lrc_regfile.sv lrc_outbound_pkg.sv lrc_tag_table.sv lrc_tag_table_formal.sv --top lrc_tag_table_formal -G SEND_AT_TIMEOUT=1
 prep -top lrc_tag_table_formal
 
 [files]
 ../../rtl/lrc_pkg.sv
 ../../rtl/common/lrc_fifo.sv
+../../rtl/common/lrc_regfile.sv
 ../../rtl/outbound/lrc_outbound_pkg.sv
 ../../rtl/outbound/lrc_tag_table.sv
 lrc_tag_table_formal.sv

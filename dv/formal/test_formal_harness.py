@@ -13,7 +13,8 @@ PKG = ["rtl/lrc_pkg.sv"]
 FIFO = ["rtl/common/lrc_fifo.sv"]
 RING = PKG + ["rtl/common/lrc_secded_pkg.sv", "rtl/common/lrc_secded_enc.sv", "rtl/common/lrc_secded_dec.sv",
               "rtl/common/lrc_ram.sv", "rtl/common/lrc_ring.sv"]
-TAGS = PKG + FIFO + ["rtl/outbound/lrc_outbound_pkg.sv", "rtl/outbound/lrc_tag_table.sv"]
+TAGS = PKG + FIFO + ["rtl/common/lrc_regfile.sv", "rtl/outbound/lrc_outbound_pkg.sv",
+                     "rtl/outbound/lrc_tag_table.sv"]
 ORDER = PKG + ["rtl/receive/lrc_receive_pkg.sv", "rtl/receive/lrc_order.sv"]
 
 # name, harness with its parameters, sources, cycles

@@ -25,7 +25,11 @@ module lrc_tag_read
     input  logic         [               7:0] order_beats,
     input  logic                              complete_valid,
     input  logic         [TAG_INDEX_BITS-1:0] complete_tag,
-    // tag state
+    // verilator lint_off UNUSEDSIGNAL
+    // Status, EP, lower address and ring position are read.
+    input  cpl_release_t                      release_info,     // with complete_valid
+    // verilator lint_on UNUSEDSIGNAL
+    // tag state, registered one cycle after query_tag
     output logic         [TAG_INDEX_BITS-1:0] query_tag,
     input  logic                              tag_complete,
     input  logic         [               2:0] tag_status,
@@ -179,13 +183,16 @@ module lrc_tag_read
   logic                parked_ready;
   logic                switch_req;
   logic                go;
+  logic                fast;  // the release completes the waiting tag
+  logic                fast_second;
+  logic         [12:0] fast_base;
 
   // A request that is not ready yet waits in the planner, so that its first
   // beat follows the release at once. It gives way to a ready one until it
   // has started.
   assign last_beat    = beat_index == req.beats - 9'd1;
   assign started      = beat_index != '0 || tag_active || second_pending;
-  assign parked_ready = busy_ready || req_expired || req_failed || drain.drain;
+  assign parked_ready = busy_ready || req_expired || req_failed || drain.drain || fast;
   assign go           = started || parked_ready;
   assign switch_req   = req_valid && !started && !parked_ready && offer_ready;
   assign load         = offer_valid && (!req_valid || (planned && last_beat) || switch_req);
@@ -220,18 +227,59 @@ module lrc_tag_read
     MODE_ERROR = 2'd2
   } mode_e;
 
-  mode_e       tag_mode;
-  logic  [1:0] tag_resp;
-  logic        tag_finish;
-  mode_e       decide_mode;
-  logic  [1:0] decide_resp;
-  logic        decide_finish;
-  logic        decide_timeout;
-  mode_e       mode;
-  logic  [1:0] mode_resp;
-  logic        mode_finish;
+  mode_e                      tag_mode;
+  logic  [               1:0] tag_resp;
+  logic                       tag_finish;
+  mode_e                      decide_mode;
+  logic  [               1:0] decide_resp;
+  logic                       decide_finish;
+  logic                       decide_timeout;
+  mode_e                      mode;
+  logic  [               1:0] mode_resp;
+  logic                       mode_finish;
 
-  assign query_tag = cur_tag;
+  // The table registers its answers, so it is asked one cycle ahead: for the
+  // tag about to become current, or for the next piece's tag once the current
+  // one has started and its fields are held here. A tag that follows a
+  // one-beat tag waits one cycle for its answer.
+  logic                       query_valid;
+  logic  [TAG_INDEX_BITS-1:0] queried_tag;
+  logic                       fields_valid;
+
+  always_comb begin
+    if (!cur_valid) begin
+      query_tag = (piece_index == '0) ? busy_first_tag : link_to;
+    end else if (tag_active && look_valid) begin
+      query_tag = look_tag;
+    end else begin
+      query_tag = cur_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_valid <= 1'b0;
+      queried_tag <= '0;
+    end else begin
+      query_valid <= 1'b1;
+      queried_tag <= query_tag;
+    end
+  end
+
+  assign fields_valid = query_valid && queried_tag == cur_tag;
+
+  // FIRST BEAT AT THE RELEASE
+  // A one-piece request held in the planner starts its first beat in the
+  // cycle the release completes its tag, instead of waiting a cycle for the
+  // slot to turn ready. The ring line is taken from the release itself.
+
+  assign fast_second = !tag_first_dw[4] && release_info.hdr.lower_address[6];
+  assign fast_base = 13'(release_info.ring_pos) - (fast_second ? 13'd16 : 13'(tag_first_dw));
+  assign fast = req_valid && !started && req.answer == ANSWER_TAGS && cur_valid && !cur_phantom &&
+                fields_valid && !tag_complete && tag_status == CPL_SC && busy_all_taken && busy_taken == 9'd1 &&
+                busy_real == 9'd1 && complete_valid && complete_tag == cur_tag &&
+                release_info.hdr.cpl_status == CPL_SC && !release_info.hdr.ep && !req_expired &&
+                !req_failed && !drain.drain;
 
   always_comb begin
     decide_mode    = MODE_WAIT;
@@ -242,6 +290,8 @@ module lrc_tag_read
       if (cur_phantom) begin
         decide_mode = MODE_ERROR;
         decide_resp = AXI_RESP_SLVERR;
+      end else if (!fields_valid) begin
+        decide_mode = MODE_WAIT;
       end else if (tag_complete) begin
         decide_finish = 1'b1;
         if (req_failed || drain.drain) begin
@@ -254,6 +304,9 @@ module lrc_tag_read
           decide_resp = (tag_is_config && (tag_status == CPL_UR || tag_status == CPL_CRS))
                         ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
         end
+      end else if (fast) begin
+        decide_mode   = MODE_DATA;
+        decide_finish = 1'b1;
       end else if (req_expired || req_failed || drain.drain) begin
         decide_mode    = MODE_ERROR;
         decide_resp    = AXI_RESP_SLVERR;
@@ -269,40 +322,112 @@ module lrc_tag_read
   // ===========================================================================
   // RING LINES FOR A DATA BEAT
   // ===========================================================================
-  logic        half;
-  logic [12:0] q;
-  logic [ 5:0] last_dw;
-  logic [ 4:0] low_lane;
-  logic [ 4:0] high_lane;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the line number is compared.
-  logic [12:0] low_position;
-  logic [12:0] high_position;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [ 8:0] first_line;
-  logic        two_lines;
-  logic [ 4:0] shift;
+  typedef struct packed {
+    logic [8:0] first_line;
+    logic       two_lines;
+    logic [4:0] shift;
+  } lines_t;
 
-  always_comb begin
-    half    = beat_address[6];
-    last_dw = 6'(tag_first_dw) + tag_length - 6'd1;
-    if (half && tag_split) begin
-      q = tag_base1 + 13'd16;
+  function automatic lines_t ring_lines(input logic half, input logic [12:0] base0,
+                                        input logic [12:0] base1, input logic split,
+                                        input logic [4:0] first_dw, input logic [5:0] length);
+    lines_t        lines;
+    logic   [12:0] q;
+    logic   [ 5:0] last_dw;
+    logic   [ 4:0] low_lane;
+    logic   [ 4:0] high_lane;
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the line number is compared.
+    logic   [12:0] low_position;
+    logic   [12:0] high_position;
+    // verilator lint_on UNUSEDSIGNAL
+    last_dw = 6'(first_dw) + length - 6'd1;
+    if (half && split) begin
+      q = base1 + 13'd16;
     end else begin
-      q = tag_base0 + (half ? 13'd16 : 13'd0);
+      q = base0 + (half ? 13'd16 : 13'd0);
     end
     if (!half) begin
-      low_lane  = tag_first_dw[4] ? 5'd0 : tag_first_dw;
+      low_lane  = first_dw[4] ? 5'd0 : first_dw;
       high_lane = last_dw >= 6'd16 ? 5'd15 : last_dw[4:0];
     end else begin
-      low_lane  = tag_first_dw[4] ? {1'b0, tag_first_dw[3:0]} : 5'd0;
+      low_lane  = first_dw[4] ? {1'b0, first_dw[3:0]} : 5'd0;
       high_lane = 5'(last_dw - 6'd16);
     end
-    low_position  = q + 13'(low_lane);
-    high_position = q + 13'(high_lane);
-    first_line    = low_position[12:4];
-    two_lines     = high_position[12:4] != low_position[12:4];
-    shift         = q[4:0] - {first_line[0], 4'd0};
+    low_position     = q + 13'(low_lane);
+    high_position    = q + 13'(high_lane);
+    lines.first_line = low_position[12:4];
+    lines.two_lines  = high_position[12:4] != low_position[12:4];
+    lines.shift      = q[4:0] - {lines.first_line[0], 4'd0};
+    return lines;
+  endfunction
+
+  // The ring fields of a tag are held from its first beat on, because the
+  // table is asked for the next tag meanwhile.
+  typedef struct packed {
+    logic [12:0] base0;
+    logic [12:0] base1;
+    logic        split;
+    logic [4:0]  first_dw;
+    logic [5:0]  length;
+  } ring_fields_t;
+
+  ring_fields_t       stored;
+  ring_fields_t       fast_fields;
+  ring_fields_t       held;
+  lines_t             stored_lines;
+  lines_t             fast_lines;
+  lines_t             held_lines;
+  logic         [8:0] first_line;
+  logic               two_lines;
+  logic         [4:0] shift;
+
+  assign stored = '{
+          base0: tag_base0,
+          base1: tag_base1,
+          split: tag_split,
+          first_dw: tag_first_dw,
+          length: tag_length
+      };
+  assign fast_fields = '{
+          base0: fast_second ? tag_base0 : fast_base,
+          base1: fast_base,
+          split: fast_second,
+          first_dw: tag_first_dw,
+          length: tag_length
+      };
+
+  assign stored_lines = ring_lines(
+      beat_address[6], stored.base0, stored.base1, stored.split, stored.first_dw, stored.length
+  );
+  assign fast_lines = ring_lines(
+      beat_address[6],
+      fast_fields.base0,
+      fast_fields.base1,
+      fast_fields.split,
+      fast_fields.first_dw,
+      fast_fields.length
+  );
+  assign held_lines = ring_lines(
+      beat_address[6], held.base0, held.base1, held.split, held.first_dw, held.length
+  );
+
+  // The fast first beat of an unsplit tag starts at the release's first DW,
+  // so its line is taken straight from the release position.
+  always_comb begin
+    if (tag_active) begin
+      first_line = held_lines.first_line;
+      two_lines  = held_lines.two_lines;
+      shift      = held_lines.shift;
+    end else if (fast) begin
+      first_line = fast_second ? stored_lines.first_line : release_info.ring_pos[12:4];
+      two_lines  = fast_lines.two_lines;
+      shift      = fast_lines.shift;
+    end else begin
+      first_line = stored_lines.first_line;
+      two_lines  = stored_lines.two_lines;
+      shift      = stored_lines.shift;
+    end
   end
 
   // ===========================================================================
@@ -412,7 +537,6 @@ module lrc_tag_read
       piece_index    <= '0;
       cur_valid      <= 1'b0;
       cur_phantom    <= 1'b0;
-      cur_tag        <= '0;
       look_valid     <= 1'b0;
       look_phantom   <= 1'b0;
       look_tag       <= '0;
@@ -421,6 +545,7 @@ module lrc_tag_read
       tag_mode       <= MODE_WAIT;
       tag_resp       <= AXI_RESP_OKAY;
       tag_finish     <= 1'b0;
+      held           <= '0;
     end else begin
       req_expired <= req_valid && !load && $signed(now - req_deadline) >= 0;
       if (ring_issue && two_lines && !second_pending) begin
@@ -437,12 +562,11 @@ module lrc_tag_read
       if (planned && req.answer == ANSWER_TAGS && tag_boundary) begin
         tag_active <= 1'b0;
       end else if (!tag_active && req.answer == ANSWER_TAGS && (planned || ring_issue)) begin
-        begin
-          tag_active <= 1'b1;
-          tag_mode   <= decide_mode;
-          tag_resp   <= decide_resp;
-          tag_finish <= decide_finish;
-        end
+        tag_active <= 1'b1;
+        tag_mode   <= decide_mode;
+        tag_resp   <= decide_resp;
+        tag_finish <= decide_finish;
+        held       <= fast ? fast_fields : stored;
       end
       if (planned) begin
         beat_index   <= beat_index + 9'd1;
@@ -472,17 +596,28 @@ module lrc_tag_read
         cur_valid   <= look_valid;
         cur_phantom <= look_phantom;
         look_valid  <= 1'b0;
-        if (look_valid) begin
-          cur_tag <= look_tag;
-        end
       end else if (req_valid && !cur_valid && piece_index < busy_taken) begin
         cur_valid   <= 1'b1;
         cur_phantom <= piece_index >= busy_real;
-        cur_tag     <= (piece_index == '0) ? busy_first_tag : link_to;
       end else if (req_valid && cur_valid && !look_valid && piece_index + 9'd1 < busy_taken) begin
         look_valid   <= 1'b1;
         look_phantom <= piece_index + 9'd1 >= busy_real;
         look_tag     <= link_to;
+      end
+    end
+  end
+
+  // tag of the current piece
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_tag <= '0;
+    end else if (!load) begin
+      if (order_pop) begin
+        if (look_valid) begin
+          cur_tag <= look_tag;
+        end
+      end else if (req_valid && !cur_valid && piece_index < busy_taken) begin
+        cur_tag <= (piece_index == '0) ? busy_first_tag : link_to;
       end
     end
   end
@@ -683,6 +818,15 @@ module lrc_tag_read
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n) order_valid |-> order_ready);
+
+  // the fast line is the one the stored bases give
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fast && !fast_second |-> fast_lines.first_line == release_info.ring_pos[12:4]);
+
+  // a current tag is named to the table before it is used
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cur_valid && req_valid && piece_index < busy_taken && !load && !order_pop |=>
+      cur_valid && fields_valid);
 `endif
 
 endmodule

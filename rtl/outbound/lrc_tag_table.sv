@@ -100,28 +100,36 @@ module lrc_tag_table
   // ===========================================================================
   // TAG STATE
   // ===========================================================================
+  // Flags that every cycle looks at for many tags stay in flops. Fields read
+  // by tag number go to register files, except the few that a release or a
+  // cancel must see in its own cycle.
+  localparam int unsigned NP_INDEX_BITS = (NP_TAGS > 1) ? $clog2(NP_TAGS) : 1;
+
+  typedef logic [NP_INDEX_BITS-1:0] np_index_t;
+
   logic allocated[NUM_TAGS];
   request_kind_e kind[NUM_TAGS];
   logic is_config[NUM_TAGS];
   logic [6:0] lower[NUM_TAGS];
-  logic [7:0] byte_count[NUM_TAGS];
   logic [5:0] length[NUM_TAGS];
   logic released[NUM_TAGS];  // first completion released
   logic complete[NUM_TAGS];
   logic [2:0] status[NUM_TAGS];
   logic split[NUM_TAGS];
-  logic [12:0] base0[NUM_TAGS];
-  logic [12:0] base1[NUM_TAGS];
   logic [5:0] arrived_dw[NUM_TAGS];
-  logic [RECORD_BITS-1:0] record0[NUM_TAGS];
-  logic [RECORD_BITS-1:0] record1[NUM_TAGS];
   logic sent[NUM_TAGS];
   logic quarantined[NUM_TAGS];
-  logic [7:0] retries[NUM_TAGS];
+  logic life[NUM_TAGS];  // flips at every take, kept in the tag's records
+  logic [7:0] retries[NP_TAGS];
   logic [NUM_TAGS-1:0] expired;
   logic [NUM_TAGS-1:0] to_free;
 
   assign tag_expired = expired;
+
+  // Non-posted tags are the last NP_TAGS, so their low bits number them.
+  function automatic np_index_t np_index(input tag_t tag);
+    return np_index_t'(tag - tag_t'(NP_BASE));
+  endfunction
 
   // ===========================================================================
   // FREE READ TAGS
@@ -214,75 +222,146 @@ module lrc_tag_table
   assign np_tag_valid = np_next_valid && !flush;
   assign np_tag       = np_next;
 
+  // taken tag and what it was taken for
+  logic      take;
+  tag_t      take_tag;
+  // verilator lint_off UNUSEDSIGNAL
+  // The beat count belongs to the answer side.
+  tag_info_t info;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign take     = (rd_take_valid && !rd_take_phantom) || (wr_take_valid && !wr_take_discard);
+  assign take_tag = (wr_take_valid && !wr_take_discard) || rd_take_np ? np_take_tag : free_head;
+  assign info     = (wr_take_valid && !wr_take_discard) ? wr_take_info : rd_take_info;
+
+  // ===========================================================================
+  // REQUEST FIELDS
+  // ===========================================================================
+  // Written once per take, with the lookup's piece shapes worked out ahead.
+  // Three copies serve the lookups and one the read engine.
+  localparam int unsigned FIELD_COPIES = 4;
+  localparam int unsigned R_COPY = 3;
+
+  typedef struct packed {
+    request_kind_e kind;
+    logic          is_config;
+    logic [6:0]    lower;
+    logic [7:0]    byte_count;
+    logic [5:0]    length;
+    logic          crosses;        // a memory read cut at the 64-byte boundary
+    logic [5:0]    first_length;   // DW up to the boundary
+    logic [7:0]    second_count;   // byte count of the second piece
+    logic [5:0]    second_length;
+  } fields_t;
+
+  fields_t                    take_fields;
+  tag_t    [FIELD_COPIES-1:0] field_read_tag;
+  logic    [FIELD_COPIES-1:0] field_read;
+  fields_t [FIELD_COPIES-1:0] field_data;
+
+  always_comb begin
+    logic [7:0] reach;
+    take_fields.kind          = info.kind;
+    take_fields.is_config     = info.is_config;
+    take_fields.lower         = info.lower_address;
+    take_fields.byte_count    = info.byte_count;
+    take_fields.length        = (info.kind == KIND_NP_WRITE) ? 6'd0 : info.length;
+    reach                     = {1'b0, info.lower_address} + info.byte_count;
+    take_fields.crosses       = !info.lower_address[6] && reach > 8'd64;
+    take_fields.first_length  = 6'd16 - {2'b00, info.lower_address[5:2]};
+    take_fields.second_count  = reach - 8'd64;
+    take_fields.second_length = info.length - take_fields.first_length;
+  end
+
+  for (genvar copy = 0; copy < FIELD_COPIES; copy++) begin : g_fields
+    lrc_regfile #(
+        .WIDTH($bits(fields_t)),
+        .DEPTH(NUM_TAGS)
+    ) u_fields (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .write     (take),
+        .write_addr(take_tag),
+        .write_data(take_fields),
+        .read      (field_read[copy]),
+        .read_addr (field_read_tag[copy]),
+        .read_data (field_data[copy])
+    );
+  end
+
   // ===========================================================================
   // COMPLETION LOOKUP
   // ===========================================================================
   // A lookup changes no state. lrc_rx_tl looks a completion up before its
   // verdict, so a rolled-back copy and its replay must get the same answer.
   // Progress is taken from releases only and checked again at the release.
-  cpl_match_t [2:0] match_next;
+  // The flags are sampled with the field read, and the answer is formed from
+  // both registers in the next cycle.
+  cpl_lookup_t [2:0] lookup_q;
+  logic        [2:0] outstanding_q;
+  logic        [2:0] released_q;
 
-  always_comb begin
-    match_next = '0;
-    for (int s = 0; s < 3; s++) begin
-      tag_t               lookup_tag;
-      logic               outstanding;
-      logic        [ 6:0] start;
-      logic        [ 7:0] total;
-      logic        [ 5:0] dw_total;
-      logic        [ 5:0] dw_first;
-      logic        [11:0] remaining;
-      logic               crosses;
-      logic               first_piece;
-      logic               second_piece;
-      // verilator lint_off UNUSEDSIGNAL
-      // valid is read through match_next
-      cpl_lookup_t        l;
-      // verilator lint_on UNUSEDSIGNAL
-      l = cpl_lookup[s];
-      lookup_tag = tag_index(l.tag);
-      outstanding = allocated[lookup_tag] && sent[lookup_tag] && !complete[lookup_tag];
-      start = lower[lookup_tag];
-      total = byte_count[lookup_tag];
-      dw_total = length[lookup_tag];
-      dw_first = 6'd16 - {2'b00, start[5:2]};
-      remaining = 12'(total) + 12'(start) - 12'd64;
-      crosses = !start[6] && (12'(start) + 12'(total)) > 12'd64;
-      first_piece = !released[lookup_tag] && l.lower_address == start && l.byte_count == 12'(total);
-      second_piece = crosses && l.lower_address == 7'h40 && l.byte_count == remaining &&
-                     l.length == 11'(dw_total - dw_first);
-      match_next[s].valid = l.valid;
-      if (l.valid && tag_prefix_ok(
-              l.tag, settings.ten_bit_tag_enable
-          ) && outstanding && l.requester_id == settings.requester_id) begin
-        if (l.cpl_status != CPL_SC) begin
-          match_next[s].expected = 1'b1;
-          match_next[s].last     = 1'b1;
-        end else if (kind[lookup_tag] != KIND_MEM_READ) begin
-          // Byte Count is not checked for a write's completion, because it
-          // carries no data and some completers leave the field zero.
-          match_next[s].expected = (kind[lookup_tag] == KIND_NP_WRITE || l.byte_count == 12'd4) &&
-                                   l.lower_address == '0 &&
-                                   l.length == ((kind[lookup_tag] == KIND_NP_READ) ? 11'd1 : 11'd0);
-          match_next[s].last = 1'b1;
-        end else if (first_piece && l.length == 11'(dw_total)) begin
-          match_next[s].expected = 1'b1;
-          match_next[s].last     = 1'b1;
-        end else if (first_piece && crosses && l.length == 11'(dw_first)) begin
-          match_next[s].expected = 1'b1;
-        end else if (second_piece) begin
-          match_next[s].expected = 1'b1;
-          match_next[s].last     = 1'b1;
-        end
-      end
-    end
+  for (genvar slot = 0; slot < 3; slot++) begin : g_lookup_read
+    assign field_read[slot]     = cpl_lookup[slot].valid;
+    assign field_read_tag[slot] = tag_index(cpl_lookup[slot].tag);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpl_match <= '0;
+      lookup_q      <= '0;
+      outstanding_q <= '0;
+      released_q    <= '0;
     end else begin
-      cpl_match <= match_next;
+      for (int s = 0; s < 3; s++) begin
+        tag_t lookup_tag;
+        lookup_tag = tag_index(cpl_lookup[s].tag);
+        lookup_q[s]      <= cpl_lookup[s];
+        outstanding_q[s] <= allocated[lookup_tag] && sent[lookup_tag] && !complete[lookup_tag];
+        released_q[s]    <= released[lookup_tag];
+      end
+    end
+  end
+
+  always_comb begin
+    cpl_match = '0;
+    for (int s = 0; s < 3; s++) begin
+      logic        first_piece;
+      logic        second_piece;
+      // verilator lint_off UNUSEDSIGNAL
+      // valid is read through cpl_match, and is_config is not looked at
+      cpl_lookup_t l;
+      fields_t     f;
+      // verilator lint_on UNUSEDSIGNAL
+      l = lookup_q[s];
+      f = field_data[s];
+      first_piece = !released_q[s] && l.lower_address == f.lower &&
+                    l.byte_count == 12'(f.byte_count);
+      second_piece = f.crosses && l.lower_address == 7'h40 && l.byte_count == 12'(f.second_count) &&
+                     l.length == 11'(f.second_length);
+      cpl_match[s].valid = l.valid;
+      if (l.valid && tag_prefix_ok(
+              l.tag, settings.ten_bit_tag_enable
+          ) && outstanding_q[s] && l.requester_id == settings.requester_id) begin
+        if (l.cpl_status != CPL_SC) begin
+          cpl_match[s].expected = 1'b1;
+          cpl_match[s].last     = 1'b1;
+        end else if (f.kind != KIND_MEM_READ) begin
+          // Byte Count is not checked for a write's completion, because it
+          // carries no data and some completers leave the field zero.
+          cpl_match[s].expected = (f.kind == KIND_NP_WRITE || l.byte_count == 12'd4) &&
+                                  l.lower_address == '0 &&
+                                  l.length == ((f.kind == KIND_NP_READ) ? 11'd1 : 11'd0);
+          cpl_match[s].last = 1'b1;
+        end else if (first_piece && l.length == 11'(f.length)) begin
+          cpl_match[s].expected = 1'b1;
+          cpl_match[s].last     = 1'b1;
+        end else if (first_piece && f.crosses && l.length == 11'(f.first_length)) begin
+          cpl_match[s].expected = 1'b1;
+        end else if (second_piece) begin
+          cpl_match[s].expected = 1'b1;
+          cpl_match[s].last     = 1'b1;
+        end
+      end
     end
   end
 
@@ -300,6 +379,7 @@ module lrc_tag_table
   logic            rel_completes;
   logic            rel_crs_retry;
   logic     [12:0] rel_base;
+  logic     [ 2:0] rel_status;  // EP is kept as CA, so that the tag is answered SLVERR
   logic     [ 5:0] rel_length;
   logic            rel_discard;  // the tag timed out: the data is dropped at once
   logic            rel_fits;
@@ -325,11 +405,13 @@ module lrc_tag_table
   assign rel_accept = rel_take && rel_fits;
   assign rel_unfit = rel_take && !rel_fits;
   assign rel_crs_retry     = rel_fits && rel_hdr.cpl_status == CPL_CRS && is_config[rel_tag] &&
-                             retries[rel_tag] < settings.crs_retry_count &&
-                             !quarantined[rel_tag] && !drain.drain;
+                             retries[np_index(
+      rel_tag
+  )] < settings.crs_retry_count && !quarantined[rel_tag] && !drain.drain;
   assign rel_completes     = !rel_crs_retry &&
                              (rel_hdr.cpl_status != CPL_SC || !rel_data ||
                               arrived_dw[rel_tag] + rel_length >= length[rel_tag]);
+  assign rel_status = rel_hdr.ep ? CPL_CA : rel_hdr.cpl_status;
   assign rel_base = 13'(cpl_release.ring_pos) - (rel_second ? 13'd16 : 13'(lower[rel_tag][6:2]));
   assign rel_discard       = quarantined[rel_tag] ||
                              (r_timeout_valid && r_timeout_tag == rel_tag) ||
@@ -346,27 +428,78 @@ module lrc_tag_table
   // ===========================================================================
   // ARRIVAL RECORDS AND RING SPACE
   // ===========================================================================
-  // One record per completion with data, in arrival order. The free pointer
-  // moves over a record once its data has been read or dropped.
-  logic [              5:0] record_length_even[RECORDS/2];
-  logic [              5:0] record_length_odd [RECORDS/2];
-  logic [      RECORDS-1:0] record_consumed;
-  logic [    RECORD_BITS:0] record_head;
-  logic [    RECORD_BITS:0] record_tail;
-  logic                     record_pop;
-  logic [              5:0] record_pop_length;
-  logic [RING_PTR_BITS-1:0] free_ptr;
+  // One record per completion with data, in arrival order, holding its tag
+  // and the life of the tag. The free pointer moves over the oldest record
+  // once its data is no longer wanted: the tag was freed, taken again or
+  // quarantined, or the record was dropped as it came.
+  typedef struct packed {
+    tag_t       tag;
+    logic       life;
+    logic [5:0] length;
+    logic       dropped;
+  } record_t;
 
-  assign record_pop_length = record_head[0] ? record_length_odd[record_head[RECORD_BITS-1:1]]
-                                            : record_length_even[record_head[RECORD_BITS-1:1]];
-  assign record_pop = record_head != record_tail && record_consumed[record_head[RECORD_BITS-1:0]];
+  logic    [    RECORD_BITS:0] record_head;
+  logic    [    RECORD_BITS:0] record_tail;
+  logic    [  RECORD_BITS-1:0] record_head_next;
+  logic                        record_push;
+  record_t                     record_in;
+  record_t                     record_read;
+  record_t                     record_bypass;
+  logic                        record_bypass_valid;
+  record_t                     record_at_head;
+  logic                        record_pop;
+  logic    [              5:0] record_pop_length;
+  logic    [RING_PTR_BITS-1:0] free_ptr;
+
+  assign record_push = rel_take && rel_data && !rel_crs_retry;
+  assign record_in = '{
+          tag: rel_tag,
+          life: life[rel_tag],
+          length: rel_length,
+          dropped: rel_discard || rel_unfit
+      };
+  assign record_head_next = flush ? '0 : record_head[RECORD_BITS-1:0] + RECORD_BITS'(record_pop);
+
+  lrc_regfile #(
+      .WIDTH($bits(record_t)),
+      .DEPTH(RECORDS)
+  ) u_records (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (record_push && !flush),
+      .write_addr(record_tail[RECORD_BITS-1:0]),
+      .write_data(record_in),
+      .read      (1'b1),
+      .read_addr (record_head_next),
+      .read_data (record_read)
+  );
+
+  // A record written in the cycle it is read arrives through the bypass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_bypass_valid <= 1'b0;
+      record_bypass       <= '0;
+    end else begin
+      record_bypass_valid <= record_push && !flush &&
+          record_tail[RECORD_BITS-1:0] == record_head_next;
+      record_bypass <= record_in;
+    end
+  end
+
+  assign record_at_head = record_bypass_valid ? record_bypass : record_read;
+  assign record_pop = record_head != record_tail &&
+                      (record_at_head.dropped || !allocated[record_at_head.tag] ||
+                       quarantined[record_at_head.tag] ||
+                       life[record_at_head.tag] != record_at_head.life);
+  assign record_pop_length = record_at_head.length;
   assign cpl_ring_free_ptr = free_ptr;
 
   // ===========================================================================
   // FINISH EVENTS
   // ===========================================================================
   // Up to four tags end in one cycle: two from R, one from B, and a release
-  // or cancel. Each returns its never-arrived ring reservation.
+  // or cancel.
   typedef struct packed {
     logic valid;
     tag_t tag;
@@ -390,6 +523,7 @@ module lrc_tag_table
   logic [              3:0] slot_quarantine;
   logic [RING_PTR_BITS-1:0] returned_dw;
   logic [RING_PTR_BITS-1:0] reserved_add;
+  logic [              6:0] rel_reach;
   logic                     cancel_ok;
   tag_t                     cancel_tag;
   tag_t                     sent_tag;
@@ -439,14 +573,17 @@ module lrc_tag_table
     end
   end
 
-  // A freed tag returns the DWs it reserved but never received.
+  // DWs reserved but never to arrive return when the tag completes, or at
+  // the cancel of a tag that was never sent. Every other end finds a
+  // complete tag, so the finish slots read no lengths.
   always_comb begin
+    rel_reach   = 7'(arrived_dw[rel_tag]) + 7'(rel_data ? rel_length : 6'd0);
     returned_dw = '0;
-    for (int f = 0; f < FREE_SLOTS; f++) begin
-      if (slot_free[f]) begin
-        returned_dw = returned_dw + RING_PTR_BITS'(length[end_tag[f]] - arrived_dw[end_tag[f]]) -
-                      ((rel_accept && rel_tag == end_tag[f] && rel_data) ? RING_PTR_BITS'(rel_length) : '0);
-      end
+    if (rel_accept && rel_completes && 7'(length[rel_tag]) > rel_reach) begin
+      returned_dw = RING_PTR_BITS'(7'(length[rel_tag]) - rel_reach);
+    end
+    if (cancel_ok) begin
+      returned_dw = returned_dw + RING_PTR_BITS'(length[cancel_tag]);
     end
     if (record_pop) begin
       returned_dw = returned_dw + RING_PTR_BITS'(record_pop_length);
@@ -466,36 +603,30 @@ module lrc_tag_table
   // ===========================================================================
   // STATE UPDATE
   // ===========================================================================
-  logic      take;
-  tag_t      take_tag;
-  // verilator lint_off UNUSEDSIGNAL
-  // The beat count belongs to the answer side.
-  tag_info_t info;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign take     = (rd_take_valid && !rd_take_phantom) || (wr_take_valid && !wr_take_discard);
-  assign take_tag = (wr_take_valid && !wr_take_discard) || rd_take_np ? np_take_tag : free_head;
-  assign info     = (wr_take_valid && !wr_take_discard) ? wr_take_info : rd_take_info;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         allocated[t]   <= 1'b0;
         complete[t]    <= 1'b0;
+        status[t]      <= CPL_SC;
+        split[t]       <= 1'b0;
         sent[t]        <= 1'b0;
         quarantined[t] <= 1'b0;
         released[t]    <= 1'b0;
         arrived_dw[t]  <= '0;
         kind[t]        <= KIND_MEM_READ;
         is_config[t]   <= 1'b0;
+        lower[t]       <= '0;
         length[t]      <= '0;
-        retries[t]     <= '0;
+        life[t]        <= 1'b0;
+      end
+      for (int n = 0; n < NP_TAGS; n++) begin
+        retries[n] <= '0;
       end
       expired          <= '0;
       to_free          <= '1;
       record_head      <= '0;
       record_tail      <= '0;
-      record_consumed  <= '0;
       free_ptr         <= '0;
       reserved_dw      <= '0;
       quarantine_count <= '0;
@@ -516,7 +647,6 @@ module lrc_tag_table
       to_free          <= '1;
       record_head      <= '0;
       record_tail      <= '0;
-      record_consumed  <= '0;
       free_ptr         <= '0;
       reserved_dw      <= '0;
       quarantine_count <= '0;
@@ -529,7 +659,6 @@ module lrc_tag_table
         kind[take_tag]       <= info.kind;
         is_config[take_tag]  <= info.is_config;
         lower[take_tag]      <= info.lower_address;
-        byte_count[take_tag] <= info.byte_count;
         length[take_tag]     <= (info.kind == KIND_NP_WRITE) ? 6'd0 : info.length;
         released[take_tag]   <= 1'b0;
         complete[take_tag]   <= 1'b0;
@@ -537,8 +666,11 @@ module lrc_tag_table
         split[take_tag]      <= 1'b0;
         arrived_dw[take_tag] <= '0;
         sent[take_tag]       <= 1'b0;
-        retries[take_tag]    <= '0;
+        life[take_tag]       <= !life[take_tag];
         to_free[take_tag]    <= 1'b0;
+        if (take_tag >= tag_t'(NP_BASE)) begin
+          retries[np_index(take_tag)] <= '0;
+        end
       end
       if (collect) begin
         to_free[collect_tag] <= 1'b0;
@@ -549,31 +681,23 @@ module lrc_tag_table
         sent[sent_tag] <= 1'b1;
       end
 
-      // release, EP kept as CA so that the tag is answered SLVERR
+      // release
       if (rel_accept) begin
         if (rel_crs_retry) begin
-          retries[rel_tag] <= retries[rel_tag] + 8'd1;
-          sent[rel_tag]    <= 1'b0;
-          reissue_held     <= 1'b1;
-          reissue_tag      <= rel_tag;
+          retries[np_index(rel_tag)] <= retries[np_index(rel_tag)] + 8'd1;
+          sent[rel_tag]              <= 1'b0;
+          reissue_held               <= 1'b1;
+          reissue_tag                <= rel_tag;
         end else begin
           released[rel_tag] <= 1'b1;
           if (rel_second) begin
-            base1[rel_tag] <= rel_base;
             split[rel_tag] <= 1'b1;
-          end else begin
-            base0[rel_tag] <= rel_base;
           end
           if (rel_data) begin
             arrived_dw[rel_tag] <= arrived_dw[rel_tag] + rel_length;
-            if (rel_second) begin
-              record1[rel_tag] <= record_tail[RECORD_BITS-1:0];
-            end else begin
-              record0[rel_tag] <= record_tail[RECORD_BITS-1:0];
-            end
           end
           if (rel_hdr.cpl_status != CPL_SC || rel_hdr.ep) begin
-            status[rel_tag] <= rel_hdr.ep ? CPL_CA : rel_hdr.cpl_status;
+            status[rel_tag] <= rel_status;
           end
           if (rel_completes) begin
             complete[rel_tag] <= 1'b1;
@@ -585,30 +709,15 @@ module lrc_tag_table
       end
 
       // arrival records
-      if (rel_take && rel_data && !rel_crs_retry) begin
-        if (record_tail[0]) begin
-          record_length_odd[record_tail[RECORD_BITS-1:1]] <= rel_length;
-        end else begin
-          record_length_even[record_tail[RECORD_BITS-1:1]] <= rel_length;
-        end
-        record_consumed[record_tail[RECORD_BITS-1:0]] <= rel_discard || rel_unfit;
+      if (record_push) begin
         record_tail <= record_tail + 1'b1;
       end
       if (record_pop) begin
-        record_consumed[record_head[RECORD_BITS-1:0]] <= 1'b0;
         record_head <= record_head + 1'b1;
-        free_ptr <= free_ptr + RING_PTR_BITS'(record_pop_length);
+        free_ptr    <= free_ptr + RING_PTR_BITS'(record_pop_length);
       end
 
-      // finished tags: their arrived records are consumed
-      for (int f = 0; f < 4; f++) begin
-        if (finish[f].valid && released[finish[f].tag] && arrived_dw[finish[f].tag] != '0) begin
-          record_consumed[record0[finish[f].tag]] <= 1'b1;
-          if (split[finish[f].tag]) begin
-            record_consumed[record1[finish[f].tag]] <= 1'b1;
-          end
-        end
-      end
+      // finished tags
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (free_now[t]) begin
           allocated[t]   <= 1'b0;
@@ -649,14 +758,109 @@ module lrc_tag_table
   // ===========================================================================
   // QUERIES
   // ===========================================================================
-  assign r_complete  = complete[r_query_tag];
-  assign r_status    = status[r_query_tag];
-  assign r_is_config = is_config[r_query_tag];
-  assign r_split     = split[r_query_tag];
-  assign r_base0     = base0[r_query_tag];
-  assign r_base1     = base1[r_query_tag];
-  assign r_first_dw  = lower[r_query_tag][6:2];
-  assign r_length    = length[r_query_tag];
+  // The read engine names its tag one cycle ahead, and every answer is
+  // registered. Changes made to that tag in the same cycle come through
+  // bypass registers, because the register files return the old row then.
+  logic    [12:0] base0_read;
+  logic    [12:0] base1_read;
+  logic           base0_write;
+  logic           base1_write;
+  logic           base0_hit;
+  logic           base1_hit;
+  logic    [12:0] base_bypass;
+  logic           complete_q;
+  logic           complete_hit;
+  logic    [ 2:0] status_q;
+  logic           status_hit;
+  logic    [ 2:0] status_bypass;
+  logic           split_q;
+  logic           split_hit;
+  logic           take_hit;
+  // verilator lint_off UNUSEDSIGNAL
+  // The read engine needs only some of the request fields.
+  fields_t        r_fields;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign base0_write = rel_accept && !rel_crs_retry && !rel_second && !flush;
+  assign base1_write = rel_accept && !rel_crs_retry && rel_second && !flush;
+
+  lrc_regfile #(
+      .WIDTH(13),
+      .DEPTH(NUM_TAGS)
+  ) u_base0 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (base0_write),
+      .write_addr(rel_tag),
+      .write_data(rel_base),
+      .read      (1'b1),
+      .read_addr (r_query_tag),
+      .read_data (base0_read)
+  );
+
+  lrc_regfile #(
+      .WIDTH(13),
+      .DEPTH(NUM_TAGS)
+  ) u_base1 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (base1_write),
+      .write_addr(rel_tag),
+      .write_data(rel_base),
+      .read      (1'b1),
+      .read_addr (r_query_tag),
+      .read_data (base1_read)
+  );
+
+  assign field_read[R_COPY]     = 1'b1;
+  assign field_read_tag[R_COPY] = r_query_tag;
+  assign r_fields               = field_data[R_COPY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      complete_q    <= 1'b0;
+      status_q      <= CPL_SC;
+      split_q       <= 1'b0;
+      complete_hit  <= 1'b0;
+      status_hit    <= 1'b0;
+      split_hit     <= 1'b0;
+      take_hit      <= 1'b0;
+      base0_hit     <= 1'b0;
+      base1_hit     <= 1'b0;
+      base_bypass   <= '0;
+      status_bypass <= CPL_SC;
+    end else begin
+      complete_q <= complete[r_query_tag];
+      status_q <= status[r_query_tag];
+      split_q <= split[r_query_tag];
+      complete_hit <= rel_accept && rel_completes && rel_tag == r_query_tag;
+      status_hit    <= rel_accept && !rel_crs_retry && (rel_hdr.cpl_status != CPL_SC || rel_hdr.ep) &&
+          rel_tag == r_query_tag;
+      split_hit <= base1_write && rel_tag == r_query_tag;
+      take_hit <= take && take_tag == r_query_tag;
+      base0_hit <= base0_write && rel_tag == r_query_tag;
+      base1_hit <= base1_write && rel_tag == r_query_tag;
+      base_bypass <= rel_base;
+      status_bypass <= rel_status;
+      if (flush) begin
+        complete_q   <= 1'b0;
+        complete_hit <= 1'b0;
+        status_hit   <= 1'b0;
+        split_hit    <= 1'b0;
+        take_hit     <= 1'b0;
+      end
+    end
+  end
+
+  // A take and a release of one tag never meet in a cycle.
+  assign r_complete  = complete_hit || (complete_q && !take_hit);
+  assign r_status    = status_hit ? status_bypass : take_hit ? CPL_SC : status_q;
+  assign r_split     = split_hit || (split_q && !take_hit);
+  assign r_base0     = base0_hit ? base_bypass : base0_read;
+  assign r_base1     = base1_hit ? base_bypass : base1_read;
+  assign r_is_config = r_fields.is_config;
+  assign r_first_dw  = r_fields.lower[6:2];
+  assign r_length    = r_fields.length;
   assign b_complete  = complete[b_query_tag];
   assign b_status    = status[b_query_tag];
 
@@ -717,6 +921,24 @@ module lrc_tag_table
 
   assert property (@(posedge clk) disable iff (!rst_n)
       r_consume_valid |-> allocated[r_consume_tag]);
+
+  // no record is written over one still in use
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_push |-> (record_tail - record_head) < (RECORD_BITS + 1)'(RECORDS));
+
+  // A tag freed by an answer is complete, so its missing DWs were returned
+  // already. A timeout frees only a tag that is complete by then.
+  for (genvar f = 0; f < 4; f++) begin : g_free_complete
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_free[f] |-> complete[end_tag[f]] || (rel_accept && rel_tag == end_tag[f] && rel_completes));
+  end
+
+  // a tag is never taken and released in one cycle
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && rel_accept && take_tag == rel_tag));
+
+  // only non-posted tags are re-issued after CRS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_accept && rel_crs_retry |-> rel_tag >= tag_t'(NP_BASE));
 `endif
 
 endmodule

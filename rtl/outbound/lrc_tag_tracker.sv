@@ -225,6 +225,7 @@ module lrc_tag_tracker
       .order_beats    (rd_take_info.beats),
       .complete_valid (complete_valid),
       .complete_tag   (complete_tag),
+      .release_info   (cpl_release),
       .query_tag      (r_query_tag),
       .tag_complete   (r_complete),
       .tag_status     (r_status),

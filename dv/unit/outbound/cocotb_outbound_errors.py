@@ -17,6 +17,7 @@ def ecam(bus, device=0, function=0, register=0):
 async def test_latency(dut):
     """AR to the first NP beat offered, and completion release to the first RVALID."""
     tb = Tb(dut, seed=61, cpl_latency=(40, 40), bad_rate=0.0, duplicate_rate=0.0)
+    tb.ring_ready_rate = 1.0
     await tb.start()
     for n in range(8):
         tb.read(MEM32 + 0x40 * n, 1, n, 6)
@@ -26,7 +27,7 @@ async def test_latency(dut):
         tb.check(offered - accepted <= 3, f"AR to MRd {offered - accepted} cycles")
         released = tb.release_cycles[-1]
         first_r = [c for c in tb.r_valid_cycles if c >= released][0]
-        tb.check(first_r - released <= 4, f"release to RVALID {first_r - released} cycles")
+        tb.check(first_r - released <= 3, f"release to RVALID {first_r - released} cycles")
         dut._log.info("AR to MRd %d cycles, release to RVALID %d cycles", offered - accepted, first_r - released)
     tb.finish()
 

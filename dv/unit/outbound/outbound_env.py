@@ -224,6 +224,7 @@ class Tb:
         self.dut = dut
         self.use_master = use_master
         self.debug = False
+        self.ring_ready_rate = 0.9  # the ring's read port is busy with writes otherwise
         self.rng = random.Random(seed)
         self.cycle = 0
         self.p_ready_rate = p_ready_rate
@@ -779,7 +780,7 @@ class Tb:
                                int(r.tag_active.value))
         if dut.ring_read_valid.value and dut.ring_read_ready.value:
             self.ring_reads.append((self.cycle + 1, int(dut.ring_read_line.value)))
-        dut.ring_read_ready.value = int(self.rng.random() < 0.9)
+        dut.ring_read_ready.value = int(self.rng.random() < self.ring_ready_rate)
 
     # -- lrc_cfg stand-in ------------------------------------------------------------
     def config_space(self):

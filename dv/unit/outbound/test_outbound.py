@@ -6,7 +6,8 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from common.runner import run  # noqa: E402
 
-FILES = ["lrc_pkg.sv", "common/lrc_fifo.sv"] + [
+FILES = ["lrc_pkg.sv", "common/lrc_fifo.sv", "common/lrc_regfile.sv",
+         "sim/fakeregfile_32x46.sv", "sim/fakeregfile_64x64.sv", "sim/fakeregfile_128x64.sv"] + [
     f"outbound/{name}" for name in (Path(__file__).resolve().parents[3] / "rtl/outbound/outbound.f")
     .read_text().split()]
 
