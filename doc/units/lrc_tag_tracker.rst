@@ -96,19 +96,32 @@ came. A read tag is offered only while at most 8,128 DWs are reserved (two
 blocks of 32 DWs below the ring size), so the ring cannot overflow with two
 takes in flight.
 
+DWs that a tag reserved but will never receive return when the tag
+completes, or at the cancel of a tag that was never sent. A tag that ends in
+any other way is complete by then, so the answer and timeout paths read no
+lengths.
+
 Completion records are kept in arrival order, one per completion with data,
-holding its length and a consumed flag. The free pointer moves over the oldest
-record once it is consumed, so ring space returns in arrival order. There are
-1,024 records. A record waits for the answers of the requests before its own,
-so each tag has at most two records of an older life and two of its current
-life.
+holding its length, its tag and the life bit of that tag (the bit flips at
+every take). The free pointer moves over the oldest record once its data is no
+longer wanted: the record was dropped as it came, or its tag has been freed,
+quarantined or taken again since. Ring space therefore returns in arrival
+order. There are 1,024 records. A record waits for the answers of the requests
+before its own, so each tag has at most two records of an older life and two
+of its current life. A tag that is taken twice while its old record waits
+behind an older one shows the same life bit again, and that record is then
+held until the new life ends. This delays the free pointer but never frees
+data early.
 
 Completion checks
 -----------------
 
 lrc_rx_tl looks up every completion when its header is complete, before the
-data link verdict is known. A completion that is later rolled back is replayed
-by the device and looked up again. A lookup therefore changes no state, and
+data link verdict is known. The lookup reads the request fields of its tag
+from its own register file copy and samples the tag flags in the same cycle.
+The answer is formed from both registers in the next cycle, so
+``cpl_match`` keeps its one-cycle timing. A completion that is later rolled
+back is replayed by the device and looked up again. A lookup therefore changes no state, and
 the answer depends only on the tag state that releases have built. Lookups in
 one cycle or in nearby cycles on the same tag get the same answer, whatever the
 verdict of the earlier one.
@@ -148,6 +161,44 @@ with one add. The release of data must follow the previous one in the ring
 been retried fewer than ``crs_retry_count`` times is not recorded. The tag goes
 back to not sent and lrc_axi_out sends the stored request again with the same
 tag. After the last retry the CRS ends the tag like UR.
+
+Storage
+-------
+
+We keep in flops only what is looked at for many tags in one cycle, or by a
+release or cancel in its own cycle. Everything else is read by tag number
+from register files (``lrc_regfile``) with a registered read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - storage
+     - kind
+     - contents
+   * - tag flags
+     - flops
+     - allocated, sent, complete, released, split, quarantined, expired, to be freed, life bit, status
+   * - release fields
+     - flops
+     - kind, configuration flag, lower address, length, arrived DWs, CRS retries of the eight non-posted tags
+   * - request fields
+     - four register files, 256 by 45 bits (two ``fakeregfile_128x64`` each)
+     - kind, configuration flag, lower address, byte count, length and the piece shapes worked out at the take. Three copies serve the lookups and one the read engine
+   * - ring bases
+     - two register files, 256 by 13 bits (flops behind the wrapper)
+     - ring position of the first and of the second piece
+   * - completion records
+     - register file, 1,024 by 16 bits (eight ``fakeregfile_128x64``)
+     - tag, life bit, length and drop mark, read at the head one cycle ahead
+
+The read engine names the tag it will need in the next cycle (``r_query_tag``)
+and gets every field registered. Changes to that tag in the same cycle come
+through bypass registers, because a register file returns the old row when a
+row is read and written together. Once the first beat of a tag is planned, the
+engine holds the tag's ring fields itself and asks for the next piece's tag.
+A tag that follows a one-beat tag of the same burst therefore waits one
+cycle.
 
 Read answers
 ------------
@@ -336,6 +387,14 @@ records, the reservation and the free pointer.
 Pipeline and latency
 --------------------
 
+A read request that waits in the planner for the completion of its only tag
+starts its first beat in the release cycle. The completing release gives the
+ring position of the tag's first DW, so the planner reads that ring line at
+once instead of waiting a cycle for the slot to turn ready. The line returns
+two cycles later and the beat is registered on R in the cycle after. A
+request with more than one tag, or one that is not yet in the planner, waits
+for the slot to turn ready and takes a cycle more.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 20 30
@@ -346,19 +405,22 @@ Pipeline and latency
    * - AR handshake to first MRd beat offered
      - 3 cycles
      - 3
-   * - release of a one-line completion to first RVALID
-     - 4 cycles
-     - 4
+   * - release of a one-line completion of a one-tag request to first RVALID
+     - 3 cycles
+     - 3
    * - release of a completion whose half spans two ring lines to first RVALID
-     - 4 cycles
-     - 5
+     - 3 cycles
+     - 4
+   * - release of the last completion of a request with several tags to first RVALID
+     - 3 cycles
+     - 4
    * - done event of a posted write to BVALID
      - none
      - 4
 
 Figures are from ``test_latency`` and ``test_b_rate_one_id`` in
-``dv/unit/outbound`` (run by ``make test``); the two-line case is computed
-from the pipeline, not measured.
+``dv/unit/outbound`` (run by ``make test``). The two-line and several-tag
+cases are worked out from the pipeline, not measured.
 
 Decisions and limits
 --------------------
@@ -374,6 +436,11 @@ Decisions and limits
   rows, is the longest path of the B pick.
 - A beat whose DWs span two ring lines takes two cycles, so R runs at half rate
   for data whose ring position is not aligned with its address.
+- The first beat is started in the release cycle only for a request with one
+  tag. A request with several tags turns ready through its slot a cycle later,
+  which is one cycle over the budget of 3.
+- A tag that follows a one-beat tag in the same burst waits one cycle for the
+  table's registered answer.
 - Up to 64 read tickets and 32 write tickets are outstanding. lrc_axi_out then
   holds further requests off.
 - The read ticket slots are a flop array of 64 entries of 141 bits, above the
