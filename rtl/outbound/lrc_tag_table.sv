@@ -522,6 +522,7 @@ module lrc_tag_table
   tag_t [   FREE_SLOTS-1:0] end_tag;
   logic [              3:0] slot_quarantine;
   logic [RING_PTR_BITS-1:0] returned_dw;
+  logic [RING_PTR_BITS-1:0] returned_q;  // returns count a cycle late, which only holds tags back
   logic [RING_PTR_BITS-1:0] reserved_add;
   logic [              6:0] rel_reach;
   logic                     cancel_ok;
@@ -629,6 +630,7 @@ module lrc_tag_table
       record_tail      <= '0;
       free_ptr         <= '0;
       reserved_dw      <= '0;
+      returned_q       <= '0;
       quarantine_count <= '0;
       np_next_valid    <= 1'b0;
       np_next          <= '0;
@@ -649,6 +651,7 @@ module lrc_tag_table
       record_tail      <= '0;
       free_ptr         <= '0;
       reserved_dw      <= '0;
+      returned_q       <= '0;
       quarantine_count <= '0;
       np_next_valid    <= 1'b0;
       reissue_held     <= 1'b0;
@@ -742,7 +745,8 @@ module lrc_tag_table
           quarantine_now
       )) + (TAG_INDEX_BITS + 1)'(np_sent_valid && expired[sent_tag] && !free_now[sent_tag]) -
           (TAG_INDEX_BITS + 1)'(rel_accept && quarantined[rel_tag] && rel_completes);
-      reserved_dw <= reserved_dw + reserved_add - returned_dw;
+      reserved_dw <= reserved_dw + reserved_add - returned_q;
+      returned_q <= returned_dw;
 
       // next NP tag
       np_next_valid <= 1'b0;
