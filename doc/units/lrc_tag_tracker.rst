@@ -294,20 +294,25 @@ of its own ID.
 Timeouts
 --------
 
-Every ticket carries its acceptance cycle, and both kinds expire early by
-their own length. A read expires at
+Every ticket carries its acceptance cycle. A read expires at
 
-  acceptance + timeout + 64 - 24 - 8 - beats
+  acceptance + timeout - 8 - beats
 
-and a write of AWLEN + 1 beats at
+so that its timeout is reported, and counted by lrc_err, before the timeout
+is due. The 8 cycles cover the pick and the planner, and one cycle is taken
+per R beat, so an uncontended read has sent its last beat by the time the
+timeout is due. The 64 cycles after it are left to the reads queued ahead.
+An expired read is ready, and ready reads are served oldest first. AR
+acceptance is paced, so each request's last beat leaves within the timeout
+plus 64 cycles of its acceptance while RREADY and BREADY stay high.
 
-  acceptance + timeout + 64 - 24 - 16 - 2 x beats.
+A write of AWLEN + 1 beats expires at the earlier of
 
-The margin of 24 covers the acceptance and answer pipelines twice. The read
-loses 8 more cycles for the pick and one cycle per R beat. An expired read is
-ready, and ready reads are served oldest first. AR acceptance is paced, so each
-request's last beat leaves within the timeout plus 64 cycles of its acceptance
-while RREADY and BREADY stay high.
+  acceptance + timeout, and
+  acceptance + timeout + 64 - 24 - 16 - 2 x beats,
+
+that is, at the timeout unless the drain of its own W beats would not fit
+after it. The margin of 24 covers the acceptance and answer pipelines twice.
 
 A write that expires before its W data could leave is answered by the drain,
 so its deadline leaves room for containment and for the W beats the drain must
@@ -334,9 +339,9 @@ further 6 cycles for one beat, 17 for 16 full beats, 77 for 64 full beats and
 
 The longest burst the bridge accepts is 256 beats (for example 16-byte beats
 over 4 KB), so such a write expires 488 cycles before the timeout. A 4 KB
-write of full beats expires 104 cycles before the timeout, and a one-beat write
-22 cycles after it. A one-beat read expires 31 cycles after the timeout and a
-256-beat read 224 cycles before it.
+write of full beats expires 104 cycles before the timeout, and a write of up
+to 12 beats at the timeout. A one-beat read expires 9 cycles before the
+timeout and a 256-beat read 264 cycles before it.
 
 Only the write that holds the W path has a ticket. Up to two later AWs wait in
 the decode registers of lrc_axi_out without one, and the drain takes their W

@@ -48,6 +48,7 @@ module lrc_tag_order
 );
 
   localparam int unsigned NUM_TAGS = CFG.num_tags;
+  localparam int unsigned OFFSET_SLACK = 64 - ANSWER_MARGIN;  // timeout_offset less the timeout
 
   typedef logic [SLOT_BITS-1:0] slot_t;
   typedef logic [TAG_INDEX_BITS-1:0] tag_t;
@@ -68,13 +69,19 @@ module lrc_tag_order
   tag_t first_tag[SLOTS];
   slot_t tail;
   logic accept;
+  logic [9:0] early;
   logic [31:0] budget;
   logic [1:0][SLOTS-1:0] candidates;
   logic [1:0][SLOTS-1:0] oldest;
 
   assign accept = ticket_valid && ticket_ready;
   assign empty  = live == '0;
-  assign budget = timeout_offset - 32'(10'(ticket.beats) + 10'(EARLY));
+
+  // A read expires before the timeout by its own beats and the answer
+  // pipeline, so that its timeout is reported by the time it is due and its
+  // answer leaves the whole answer margin to the reads queued ahead of it.
+  assign early  = 10'(ticket.beats) + 10'(EARLY + OFFSET_SLACK);
+  assign budget = timeout_offset - 32'(early);
 
   // pick 0 is over ready requests, pick 1 over every request
   lrc_id_order #(

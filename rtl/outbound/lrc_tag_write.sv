@@ -56,6 +56,7 @@ module lrc_tag_write
 
   localparam int unsigned CONTAIN_CYCLES = 16;  // detection to drain, the most containment may take
   localparam int unsigned DRAIN_BEAT_CYCLES = 2;  // drain budget per W beat still to take
+  localparam int unsigned OFFSET_SLACK = 64 - ANSWER_MARGIN;  // timeout_offset less the timeout
 
   typedef logic [SLOT_BITS-1:0] slot_t;
   typedef logic [TAG_INDEX_BITS-1:0] tag_t;
@@ -96,9 +97,15 @@ module lrc_tag_write
 
   assign accept = ticket_valid && ticket_ready;
 
-  // A stalled write is answered by the drain only after containment and its
-  // remaining W beats, so its deadline comes that much earlier.
-  assign budget = timeout_offset - 32'(DRAIN_BEAT_CYCLES * ticket_beats + CONTAIN_CYCLES);
+  // A write expires at the timeout, so that containment follows within its
+  // own budget. A stalled write is answered by the drain only after
+  // containment and its remaining W beats, so a long one expires earlier.
+  logic [10:0] drain_cycles;
+  logic [10:0] early;
+
+  assign drain_cycles = 11'(DRAIN_BEAT_CYCLES) * 11'(ticket_beats) + 11'(CONTAIN_CYCLES);
+  assign early = (drain_cycles > 11'(OFFSET_SLACK)) ? drain_cycles : 11'(OFFSET_SLACK);
+  assign budget = timeout_offset - 32'(early);
 
   lrc_id_order #(
       .SLOTS(SLOTS),

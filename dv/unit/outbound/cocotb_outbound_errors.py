@@ -350,8 +350,9 @@ async def test_write_deadline_budget(dut):
         await tb.drain_all(2 * timeout)
         accepted = tb.b_log[start]["start"] if len(tb.b_log) > start else 0
         if stalled is not None:
-            # the documented deadline is acceptance + timeout + 64 - 24 - 16 - 2 x beats
-            deadline = accepted + timeout + 64 - 24 - 16 - 2 * beats
+            # the documented deadline is the timeout, or acceptance + timeout + 64 - 24 - 16 - 2 x beats
+            # when that is earlier
+            deadline = accepted + timeout + min(0, 64 - 24 - 16 - 2 * beats)
             tb.check(deadline <= stalled <= deadline + 4,
                      f"{beats} beats of size {size}: reported {stalled - accepted} cycles after AW, "
                      f"deadline {deadline - accepted}")
