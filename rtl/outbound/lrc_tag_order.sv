@@ -72,7 +72,11 @@ module lrc_tag_order
   logic [9:0] early;
   logic [31:0] budget;
   logic [1:0][SLOTS-1:0] candidates;
+  logic [1:0][SLOTS-1:0] pick_sets;
   logic [1:0][SLOTS-1:0] oldest;
+  logic pick_valid;
+  logic pick_ready;
+  slot_t pick_slot;
 
   assign accept = ticket_valid && ticket_ready;
   assign empty  = live == '0;
@@ -109,7 +113,7 @@ module lrc_tag_order
       .expired        (expired),
       .id             (ids),
       .deadline       (deadline),
-      .pick_candidates(candidates),
+      .pick_candidates(pick_sets),
       .pick_oldest    (oldest)
   );
 
@@ -258,10 +262,17 @@ module lrc_tag_order
   // PICK
   // ===========================================================================
   // Oldest first in three registered steps: the candidates, the one with no
-  // older candidate, its number.
+  // older candidate, its number. A ready slot that is already in the later
+  // steps or in the planner is left out of the second step, and a ready offer
+  // that the planner cannot take yet holds the last two steps. The next ready
+  // slot therefore follows without a gap, so expired reads are loaded as fast
+  // as the planner finishes them.
   logic [SLOTS-1:0] idle_heads;
   logic [SLOTS-1:0] ready_first;
   logic [SLOTS-1:0] head_first;
+  logic [SLOTS-1:0] picked;  // ready slots in the last step or in the planner
+  logic             offer_taken;
+  logic             hold;
 
   always_comb begin
     idle_heads = head;
@@ -269,6 +280,25 @@ module lrc_tag_order
       idle_heads[busy_slot] = 1'b0;
     end
   end
+
+  always_comb begin
+    picked = ready_first;
+    if (pick_valid && pick_ready) begin
+      picked[pick_slot] = 1'b1;
+    end
+    if (busy_valid) begin
+      picked[busy_slot] = 1'b1;
+    end
+  end
+
+  assign pick_sets[0] = candidates[0] & ~picked;
+  assign pick_sets[1] = candidates[1];
+
+  // The planner can also take a ready offer in place of a waiting request it
+  // has not started. That is not seen here, so the offer is held one cycle
+  // longer and dropped as busy.
+  assign offer_taken = offer_valid && (!busy_valid || retire_valid);
+  assign hold = offer_valid && offer_ready && !offer_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,8 +308,10 @@ module lrc_tag_order
     end else begin
       candidates[0] <= idle_heads & ready;
       candidates[1] <= idle_heads;
-      ready_first   <= oldest[0];
-      head_first    <= oldest[1];
+      if (!hold || ready_first == '0) begin
+        ready_first <= oldest[0];
+      end
+      head_first <= oldest[1];
     end
   end
 
@@ -303,16 +335,12 @@ module lrc_tag_order
     end
   end
 
-  logic  pick_valid;
-  logic  pick_ready;
-  slot_t pick_slot;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid <= 1'b0;
       pick_ready <= 1'b0;
       pick_slot  <= '0;
-    end else begin
+    end else if (!hold) begin
       pick_valid <= ready_found || head_found;
       pick_ready <= ready_found;
       pick_slot  <= ready_found ? ready_slot : head_slot;
@@ -344,6 +372,10 @@ module lrc_tag_order
   ) && $onehot0(
       head_first
   ));
+
+  // a ready offer is never picked a second time behind itself
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && pick_ready |-> !ready_first[pick_slot]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       done_hit |-> open_tags[done_slot] != '0 || (take_real && take_slot == done_slot));
