@@ -195,6 +195,15 @@ and its number. It is done twice, once over ready candidates and once over
 all of them. The pick is a few cycles old when used, so the slot is checked
 again before it is loaded.
 
+A ready slot that is already picked, or in the planner, is left out of the
+second step, and a ready pick that the planner cannot take yet holds the last
+two steps. The next ready slot is then waiting when the planner finishes.
+The offer also carries the slot's expiry and its first piece when that is
+taken, so the planner decides the first beat in the cycle after the load, and
+expired one-beat reads leave one per cycle. When the planner gives up a
+waiting ticket for the ready pick, the pick is held for one more cycle and
+then dropped as busy.
+
 The planner takes the oldest ready ticket. With none ready it holds the
 oldest first-of-ID ticket, so that a ticket that becomes ready there starts
 in the cycle its last tag completes. A held ticket that has not planned a beat
@@ -522,6 +531,8 @@ Python model of the rules above.
      - reset three times under traffic, every ready and valid low in reset, an access in the first cycle after it
    * - ``test_slow_id_does_not_block``
      - a read answered 800 cycles late on one ID, reads on three other IDs behind it, R order against a Python model of the ordering rule
+   * - ``test_timeout_answers_back_to_back``
+     - 48 one-beat reads on 32 IDs to a dead device, accepted as fast as AR allows with RREADY high. Every answer is SLVERR within the timeout plus 64, the oldest within the timeout, the answers spread over no more than the ARs plus 8 cycles, and one report each
    * - ``test_timeout_storm_many_ids``
      - dead reads on 8 IDs among live reads on 24 others, RREADY high, timeout + 64, live reads answered OKAY within half the timeout
    * - ``test_stalled_config_write_many_ids``

@@ -30,6 +30,10 @@ module lrc_tag_order
     output logic         [     SLOT_BITS-1:0] offer_slot,
     output read_ticket_t                      offer_ticket,
     output logic         [              31:0] offer_deadline,
+    output logic                              offer_expired,
+    output logic                              offer_first_valid,    // its first piece is taken
+    output logic                              offer_first_phantom,
+    output logic         [TAG_INDEX_BITS-1:0] offer_first_tag,
     // the request in the planner
     input  logic                              busy_valid,
     input  logic         [     SLOT_BITS-1:0] busy_slot,
@@ -358,7 +362,11 @@ module lrc_tag_order
     offer_ticket.id = ids[pick_slot];
   end
 
-  assign offer_deadline = deadline[pick_slot];
+  assign offer_deadline      = deadline[pick_slot];
+  assign offer_expired       = expired[pick_slot];
+  assign offer_first_valid   = taken[pick_slot] != '0;
+  assign offer_first_phantom = real_pieces[pick_slot] == '0;
+  assign offer_first_tag     = first_tag[pick_slot];
 
   // ===========================================================================
   // ASSERTIONS

@@ -92,6 +92,10 @@ module lrc_tag_read
   logic         [     SLOT_BITS-1:0] offer_slot;
   read_ticket_t                      offer_ticket;
   logic         [              31:0] offer_deadline;
+  logic                              offer_expired;
+  logic                              offer_first_valid;
+  logic                              offer_first_phantom;
+  logic         [TAG_INDEX_BITS-1:0] offer_first_tag;
   logic                              busy_ready;
   logic                              busy_all_taken;
   logic         [               8:0] busy_taken;
@@ -121,39 +125,43 @@ module lrc_tag_read
       .CFG  (CFG),
       .SLOTS(TICKETS)
   ) u_order (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .drain_active  (drain.drain),
-      .now           (now),
-      .timeout_offset(timeout_offset),
-      .ticket_valid  (ticket_valid),
-      .ticket_ready  (ticket_ready),
-      .ticket        (ticket),
-      .take_valid    (order_valid),
-      .take_phantom  (order_phantom),
-      .take_tag      (order_tag),
-      .take_beats    (order_beats),
-      .complete_valid(complete_valid),
-      .complete_tag  (complete_tag),
-      .offer_valid   (offer_valid),
-      .offer_ready   (offer_ready),
-      .offer_slot    (offer_slot),
-      .offer_ticket  (offer_ticket),
-      .offer_deadline(offer_deadline),
-      .busy_valid    (req_valid),
-      .busy_slot     (req_slot),
-      .busy_ready    (busy_ready),
-      .busy_all_taken(busy_all_taken),
-      .busy_taken    (busy_taken),
-      .busy_real     (busy_real),
-      .busy_first_tag(busy_first_tag),
-      .link_from     (cur_tag),
-      .link_to       (link_to),
-      .pass_valid    (pass_valid),
-      .pass_tag      (cur_tag),
-      .retire_valid  (planned && last_beat),
-      .retire_slot   (req_slot),
-      .empty         (slots_empty)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .drain_active       (drain.drain),
+      .now                (now),
+      .timeout_offset     (timeout_offset),
+      .ticket_valid       (ticket_valid),
+      .ticket_ready       (ticket_ready),
+      .ticket             (ticket),
+      .take_valid         (order_valid),
+      .take_phantom       (order_phantom),
+      .take_tag           (order_tag),
+      .take_beats         (order_beats),
+      .complete_valid     (complete_valid),
+      .complete_tag       (complete_tag),
+      .offer_valid        (offer_valid),
+      .offer_ready        (offer_ready),
+      .offer_slot         (offer_slot),
+      .offer_ticket       (offer_ticket),
+      .offer_deadline     (offer_deadline),
+      .offer_expired      (offer_expired),
+      .offer_first_valid  (offer_first_valid),
+      .offer_first_phantom(offer_first_phantom),
+      .offer_first_tag    (offer_first_tag),
+      .busy_valid         (req_valid),
+      .busy_slot          (req_slot),
+      .busy_ready         (busy_ready),
+      .busy_all_taken     (busy_all_taken),
+      .busy_taken         (busy_taken),
+      .busy_real          (busy_real),
+      .busy_first_tag     (busy_first_tag),
+      .link_from          (cur_tag),
+      .link_to            (link_to),
+      .pass_valid         (pass_valid),
+      .pass_tag           (cur_tag),
+      .retire_valid       (planned && last_beat),
+      .retire_slot        (req_slot),
+      .empty              (slots_empty)
   );
 
   // ===========================================================================
@@ -422,7 +430,7 @@ module lrc_tag_read
       tag_resp       <= AXI_RESP_OKAY;
       tag_finish     <= 1'b0;
     end else begin
-      req_expired <= req_valid && !load && $signed(now - req_deadline) >= 0;
+      req_expired <= load ? offer_expired : req_valid && $signed(now - req_deadline) >= 0;
       if (ring_issue && two_lines && !second_pending) begin
         second_pending <= 1'b1;
       end else if (planned) begin
@@ -462,10 +470,12 @@ module lrc_tag_read
         beat_address <= offer_ticket.address;
       end
 
-      // piece tags
+      // piece tags, the first one loaded with the request when already taken
       if (load) begin
         piece_index <= '0;
-        cur_valid   <= 1'b0;
+        cur_valid   <= offer_first_valid;
+        cur_phantom <= offer_first_phantom;
+        cur_tag     <= offer_first_tag;
         look_valid  <= 1'b0;
       end else if (order_pop) begin
         piece_index <= piece_index + 9'd1;

@@ -75,6 +75,40 @@ async def test_timeout_storm(dut):
     tb.finish()
 
 
+@cocotb.test(timeout_time=40, timeout_unit="us")
+async def test_timeout_answers_back_to_back(dut):
+    """One-beat reads to a dead device, accepted back to back: the answers leave one per cycle, oldest first."""
+    timeout = 1500
+    count = 48
+    tb = Tb(dut, seed=151, timeout=timeout)
+    await tb.start()
+    tb.late_delay = timeout + 500
+    tb.model.dead = True
+    first_ar = len(tb.ar_log)
+    for n in range(count):
+        tb.read(MEM32 + 0x24_0000 + 0x40 * n, 1, n % 32, 6)
+    await tb.drain_all(4 * timeout)
+    ars = [a["cycle"] for a in tb.ar_log[first_ar:]]
+    answers = sorted(tb.r_log, key=lambda r: r["cycle"])
+    dut._log.info("AR cycles %s", [c - ars[0] for c in ars])
+    dut._log.info("answers after AR + timeout %s", [r["cycle"] - r["start"] - timeout for r in answers])
+    tb.check(len(answers) == count, f"{len(answers)} of {count} reads answered")
+    for r in answers:
+        tb.check(r["resp"] == SLVERR, "timed-out read not SLVERR")
+        tb.check(r["cycle"] - r["start"] <= timeout + 64, f"read answered after {r['cycle'] - r['start']} cycles")
+    if answers:
+        # the oldest read meets no contention, so it leaves by its own timeout
+        oldest = min(answers, key=lambda r: r["start"])
+        tb.check(oldest["cycle"] - oldest["start"] <= timeout,
+                 f"oldest read answered {oldest['cycle'] - oldest['start'] - timeout} cycles after its timeout")
+        spread = answers[-1]["cycle"] - answers[0]["cycle"]
+        tb.check(spread <= ars[-1] - ars[0] + 8,
+                 f"{count} answers spread over {spread} cycles, ARs over {ars[-1] - ars[0]}")
+    tb.check(tb.timeouts_seen == count, f"{tb.timeouts_seen} timeout reports for {count} reads")
+    await tb.cycles(2 * timeout)
+    tb.finish()
+
+
 @cocotb.test(timeout_time=25, timeout_unit="us")
 async def test_nonposted_write_does_not_block(dut):
     """Tags exhausted by reads with RREADY low, an ECAM write, then MMIO writes get their B."""
