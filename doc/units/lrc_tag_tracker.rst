@@ -436,7 +436,15 @@ Decisions and limits
 
 - R is ordered per ID, oldest ready first, so a slow read holds back only the
   later reads of its own ID. Ready times closer together than the pick
-  pipeline (three cycles) can leave in either order.
+  pipeline (three cycles) can leave in either order, and a ready pick that
+  waits for the planner keeps its place ahead of reads that become ready
+  after it.
+- A read timeout is reported, and its tag quarantined, at the first beat of
+  its answer. With answers of other reads queued ahead of it, lrc_err can see
+  it up to the answer margin after it is due, which is later than the 16
+  cycles of containment. The trigger latency tests time out only reads that
+  meet no such queue. Reporting at the expiry itself would need the planner
+  to honour a timeout decided before it loads the read.
 - B is ordered per ID, oldest ready first, like R. A parked configuration or
   I/O write holds back only the later writes of its own ID until its
   completion or timeout. Ready times closer together than the two-step pick
