@@ -246,6 +246,15 @@ and its number. It is done twice, once over ready candidates and once over
 all of them. The pick is a few cycles old when used, so the slot is checked
 again before it is loaded.
 
+A ready slot that is already picked, or in the planner, is left out of the
+second step, and a ready pick that the planner cannot take yet holds the last
+two steps. The next ready slot is then waiting when the planner finishes.
+The offer also carries the slot's expiry and its first piece when that is
+taken, so the planner decides the first beat in the cycle after the load, and
+expired one-beat reads leave one per cycle. When the planner gives up a
+waiting ticket for the ready pick, the pick is held for one more cycle and
+then dropped as busy.
+
 The planner takes the oldest ready ticket. With none ready it holds the
 oldest first-of-ID ticket, so that a ticket that becomes ready there starts
 in the cycle its last tag completes. A held ticket that has not planned a beat
@@ -345,20 +354,25 @@ of its own ID.
 Timeouts
 --------
 
-Every ticket carries its acceptance cycle, and both kinds expire early by
-their own length. A read expires at
+Every ticket carries its acceptance cycle. A read expires at
 
-  acceptance + timeout + 64 - 24 - 8 - beats
+  acceptance + timeout - 8 - beats
 
-and a write of AWLEN + 1 beats at
+so that its timeout is reported, and counted by lrc_err, before the timeout
+is due. The 8 cycles cover the pick and the planner, and one cycle is taken
+per R beat, so an uncontended read has sent its last beat by the time the
+timeout is due. The 64 cycles after it are left to the reads queued ahead.
+An expired read is ready, and ready reads are served oldest first. AR
+acceptance is paced, so each request's last beat leaves within the timeout
+plus 64 cycles of its acceptance while RREADY and BREADY stay high.
 
-  acceptance + timeout + 64 - 24 - 16 - 2 x beats.
+A write of AWLEN + 1 beats expires at the earlier of
 
-The margin of 24 covers the acceptance and answer pipelines twice. The read
-loses 8 more cycles for the pick and one cycle per R beat. An expired read is
-ready, and ready reads are served oldest first. AR acceptance is paced, so each
-request's last beat leaves within the timeout plus 64 cycles of its acceptance
-while RREADY and BREADY stay high.
+  acceptance + timeout, and
+  acceptance + timeout + 64 - 24 - 16 - 2 x beats,
+
+that is, at the timeout unless the drain of its own W beats would not fit
+after it. The margin of 24 covers the acceptance and answer pipelines twice.
 
 A write that expires before its W data could leave is answered by the drain,
 so its deadline leaves room for containment and for the W beats the drain must
@@ -385,9 +399,9 @@ further 6 cycles for one beat, 17 for 16 full beats, 77 for 64 full beats and
 
 The longest burst the bridge accepts is 256 beats (for example 16-byte beats
 over 4 KB), so such a write expires 488 cycles before the timeout. A 4 KB
-write of full beats expires 104 cycles before the timeout, and a one-beat write
-22 cycles after it. A one-beat read expires 31 cycles after the timeout and a
-256-beat read 224 cycles before it.
+write of full beats expires 104 cycles before the timeout, and a write of up
+to 12 beats at the timeout. A one-beat read expires 9 cycles before the
+timeout and a 256-beat read 264 cycles before it.
 
 Only the write that holds the W path has a ticket. Up to two later AWs wait in
 the decode registers of lrc_axi_out without one, and the drain takes their W
@@ -484,7 +498,15 @@ Decisions and limits
 
 - R is ordered per ID, oldest ready first, so a slow read holds back only the
   later reads of its own ID. Ready times closer together than the pick
-  pipeline (three cycles) can leave in either order.
+  pipeline (three cycles) can leave in either order, and a ready pick that
+  waits for the planner keeps its place ahead of reads that become ready
+  after it.
+- A read timeout is reported, and its tag quarantined, at the first beat of
+  its answer. With answers of other reads queued ahead of it, lrc_err can see
+  it up to the answer margin after it is due, which is later than the 16
+  cycles of containment. The trigger latency tests time out only reads that
+  meet no such queue. Reporting at the expiry itself would need the planner
+  to honour a timeout decided before it loads the read.
 - B is ordered per ID, oldest ready first, like R. A parked configuration or
   I/O write holds back only the later writes of its own ID until its
   completion or timeout. Ready times closer together than the two-step pick
@@ -584,6 +606,8 @@ Python model of the rules above.
      - reset three times under traffic, every ready and valid low in reset, an access in the first cycle after it
    * - ``test_slow_id_does_not_block``
      - a read answered 800 cycles late on one ID, reads on three other IDs behind it, R order against a Python model of the ordering rule
+   * - ``test_timeout_answers_back_to_back``
+     - 48 one-beat reads on 32 IDs to a dead device, accepted as fast as AR allows with RREADY high. Every answer is SLVERR within the timeout plus 64, the oldest within the timeout, the answers spread over no more than the ARs plus 8 cycles, and one report each
    * - ``test_timeout_storm_many_ids``
      - dead reads on 8 IDs among live reads on 24 others, RREADY high, timeout + 64, live reads answered OKAY within half the timeout
    * - ``test_stalled_config_write_many_ids``

@@ -30,6 +30,10 @@ module lrc_tag_order
     output logic         [     SLOT_BITS-1:0] offer_slot,
     output read_ticket_t                      offer_ticket,
     output logic         [              31:0] offer_deadline,
+    output logic                              offer_expired,
+    output logic                              offer_first_valid,    // its first piece is taken
+    output logic                              offer_first_phantom,
+    output logic         [TAG_INDEX_BITS-1:0] offer_first_tag,
     // the request in the planner
     input  logic                              busy_valid,
     input  logic         [     SLOT_BITS-1:0] busy_slot,
@@ -48,6 +52,7 @@ module lrc_tag_order
 );
 
   localparam int unsigned NUM_TAGS = CFG.num_tags;
+  localparam int unsigned OFFSET_SLACK = 64 - ANSWER_MARGIN;  // timeout_offset less the timeout
 
   typedef logic [SLOT_BITS-1:0] slot_t;
   typedef logic [TAG_INDEX_BITS-1:0] tag_t;
@@ -68,13 +73,23 @@ module lrc_tag_order
   tag_t first_tag[SLOTS];
   slot_t tail;
   logic accept;
+  logic [9:0] early;
   logic [31:0] budget;
   logic [1:0][SLOTS-1:0] candidates;
+  logic [1:0][SLOTS-1:0] pick_sets;
   logic [1:0][SLOTS-1:0] oldest;
+  logic pick_valid;
+  logic pick_ready;
+  slot_t pick_slot;
 
   assign accept = ticket_valid && ticket_ready;
   assign empty  = live == '0;
-  assign budget = timeout_offset - 32'(10'(ticket.beats) + 10'(EARLY));
+
+  // A read expires before the timeout by its own beats and the answer
+  // pipeline, so that its timeout is reported by the time it is due and its
+  // answer leaves the whole answer margin to the reads queued ahead of it.
+  assign early  = 10'(ticket.beats) + 10'(EARLY + OFFSET_SLACK);
+  assign budget = timeout_offset - 32'(early);
 
   // pick 0 is over ready requests, pick 1 over every request
   lrc_id_order #(
@@ -102,7 +117,7 @@ module lrc_tag_order
       .expired        (expired),
       .id             (ids),
       .deadline       (deadline),
-      .pick_candidates(candidates),
+      .pick_candidates(pick_sets),
       .pick_oldest    (oldest)
   );
 
@@ -251,10 +266,17 @@ module lrc_tag_order
   // PICK
   // ===========================================================================
   // Oldest first in three registered steps: the candidates, the one with no
-  // older candidate, its number.
+  // older candidate, its number. A ready slot that is already in the later
+  // steps or in the planner is left out of the second step, and a ready offer
+  // that the planner cannot take yet holds the last two steps. The next ready
+  // slot therefore follows without a gap, so expired reads are loaded as fast
+  // as the planner finishes them.
   logic [SLOTS-1:0] idle_heads;
   logic [SLOTS-1:0] ready_first;
   logic [SLOTS-1:0] head_first;
+  logic [SLOTS-1:0] picked;  // ready slots in the last step or in the planner
+  logic             offer_taken;
+  logic             hold;
 
   always_comb begin
     idle_heads = head;
@@ -262,6 +284,25 @@ module lrc_tag_order
       idle_heads[busy_slot] = 1'b0;
     end
   end
+
+  always_comb begin
+    picked = ready_first;
+    if (pick_valid && pick_ready) begin
+      picked[pick_slot] = 1'b1;
+    end
+    if (busy_valid) begin
+      picked[busy_slot] = 1'b1;
+    end
+  end
+
+  assign pick_sets[0] = candidates[0] & ~picked;
+  assign pick_sets[1] = candidates[1];
+
+  // The planner can also take a ready offer in place of a waiting request it
+  // has not started. That is not seen here, so the offer is held one cycle
+  // longer and dropped as busy.
+  assign offer_taken = offer_valid && (!busy_valid || retire_valid);
+  assign hold = offer_valid && offer_ready && !offer_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,8 +312,10 @@ module lrc_tag_order
     end else begin
       candidates[0] <= idle_heads & ready;
       candidates[1] <= idle_heads;
-      ready_first   <= oldest[0];
-      head_first    <= oldest[1];
+      if (!hold || ready_first == '0) begin
+        ready_first <= oldest[0];
+      end
+      head_first <= oldest[1];
     end
   end
 
@@ -296,16 +339,12 @@ module lrc_tag_order
     end
   end
 
-  logic  pick_valid;
-  logic  pick_ready;
-  slot_t pick_slot;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid <= 1'b0;
       pick_ready <= 1'b0;
       pick_slot  <= '0;
-    end else begin
+    end else if (!hold) begin
       pick_valid <= ready_found || head_found;
       pick_ready <= ready_found;
       pick_slot  <= ready_found ? ready_slot : head_slot;
@@ -323,7 +362,11 @@ module lrc_tag_order
     offer_ticket.id = ids[pick_slot];
   end
 
-  assign offer_deadline = deadline[pick_slot];
+  assign offer_deadline      = deadline[pick_slot];
+  assign offer_expired       = expired[pick_slot];
+  assign offer_first_valid   = taken[pick_slot] != '0;
+  assign offer_first_phantom = real_pieces[pick_slot] == '0;
+  assign offer_first_tag     = first_tag[pick_slot];
 
   // ===========================================================================
   // ASSERTIONS
@@ -345,6 +388,10 @@ module lrc_tag_order
   ) && $onehot0(
       head_first
   ));
+
+  // a ready offer is never picked a second time behind itself
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pick_valid && pick_ready |-> !ready_first[pick_slot]);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       done_hit |-> open_tags[done_slot] != '0 || (take_real && take_slot == done_slot));
