@@ -113,7 +113,9 @@ export -f orfs netlist timing synthesize
 export root work limit
 export -f sources_of
 export LRC_UNITS="${units[*]}"
+# LRC_SYNTH_ONLY names a subset to bring up to date; the table still covers all
 printf '%s\n' "${units[@]}" lrc_top |
+  { if [ -n "${LRC_SYNTH_ONLY:-}" ]; then grep -xF -f <(tr ' ' '\n' <<<"$LRC_SYNTH_ONLY"); else cat; fi; } |
   xargs -P "$jobs" -I{} bash -c 'units=($LRC_UNITS); synthesize {}'
 
 # FULL DESIGN

@@ -32,7 +32,3 @@ export GDS_ALLOW_EMPTY    = fake.*
 
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.50
-
-# Transmit header queues are flop arrays of up to about 8 kbit; larger
-# arrays go through lrc_ram to the SRAM macros.
-export SYNTH_MEMORY_MAX_BITS = 16384
