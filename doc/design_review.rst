@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it and got only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
-plan found DR-15 to DR-19. The table keeps each fault, its severity, the fix
+plan found DR-15 to DR-19. Cases found later by top-level tests and the
+review of the pipelined latency budget are DR-20 to DR-31. The table keeps each fault, its severity, the fix
 now in the specification, and the test or run that covers it. A row whose
 covering test does not exist yet says so.
 
@@ -188,3 +189,113 @@ covering test does not exist yet says so.
        both are the root complex.
      - ``dv/unit/transmit`` ordering with IDO set; top level
        ``dr19_completion_behind_cpu_write_with_ido``
+   * - DR-20
+     - A 4 KB posted write waits behind a full W path at the smallest
+       completion timeout. Its deadline was set at the timeout itself, so the
+       containment trigger and the W beats that the drain still takes made
+       its B 43 cycles late.
+     - high
+     - A write expires at the earlier of the timeout and acceptance plus the
+       timeout plus 64, less the answer pipeline, 16 cycles of trigger and two
+       cycles per W beat of its own burst. An AW still in the decode registers
+       behind a stalled burst is not counted (KI-24).
+     - ``dv/unit/outbound`` ``test_write_deadline_budget``; top level
+       ``dr15_aw_deadline_head_moving``, ``write_deadline_4k_smallest_timeout``
+   * - DR-21
+     - All eight non-posted write tags are quarantined after timeouts. An
+       ECAM write and an I/O write park and get no B until a drain, far past
+       the bound.
+     - high
+     - A parked write that never got a tag leaves the park at its deadline
+       without a TLP and is answered SLVERR. It is never sent afterwards.
+     - ``dv/unit/outbound`` ``test_parked_write_expires``; top level
+       ``parked_np_write_tags_quarantined``
+   * - DR-22
+     - Reads to a dead device accepted back to back timed out 34 cycles after
+       the timeout and were answered one per 3 to 4 cycles, so the twelfth of
+       32 one-beat reads missed the bound. Storm and quarantine containment
+       followed 34 to 53 cycles after the timeouts were due.
+     - high
+     - A read expires at acceptance plus the timeout, less 8 cycles and its
+       own beats. The age pick keeps the next ready read while the planner is
+       busy, and an expired read is loaded with its first piece, so timeout
+       answers leave one beat per cycle.
+     - ``dv/unit/outbound`` ``test_timeout_answers_back_to_back``; top level
+       ``timeout_answer_bound_single_beat_reads``, ``trigger_latency_storm``,
+       ``trigger_latency_quarantine``
+   * - DR-23
+     - Containment triggers while a 512-byte read split over four tags is half
+       answered on R, or an uncorrectable ECC error hits the completion ring
+       in mid-burst, or a completion of a later tag arrives in the trigger
+       cycle.
+     - high
+     - Covered by the existing answer rules: every beat from the first failed
+       one is SLVERR with all-ones data, one RLAST, no late data on R.
+     - top level ``contain_split_read_err_fatal``,
+       ``contain_split_read_ring_ecc``, ``contain_split_read_cpl_at_trigger``
+   * - DR-24
+     - ``lrc_tx_tl`` pauses inside a TLP whose data has not arrived. The
+       physical layer sees a gap inside the TLP, and ACK and UpdateFC DLLPs
+       wait behind it.
+     - high
+     - ``lrc_dl_tx`` starts a TLP only when its last beat is in the input
+       register, so every following beat can leave back to back. The link
+       model fails a test on a gap.
+     - ``dv/unit/dl_tx`` ``test_paused_input``; link model gap check in every
+       top-level test
+   * - DR-25
+     - With seeds 11 and 23 of the random initial state, clocked assertions
+       judged random state at time 0, before the synchronized reset.
+     - medium
+     - Every assertion is armed by an ``lrc_reset_seen`` instance once its
+       reset has been applied. No design state depends on initial values.
+     - top level ``test_top_initial_state`` (ten tests on seeds 11 and 23)
+   * - DR-26
+     - A 64-byte read answered by one 16-DW completion finishes its tag while
+       R is idle. The payload straddles two ring lines at 15 of 16 ring
+       offsets, so a forward from one line register cannot serve it and the
+       ring read costs a cycle more than the budget.
+     - high
+     - The tag tracker starts the first beat of a one-tag read in the release
+       cycle, reading the ring line named by the release. A beat that spans
+       two ring lines still costs one cycle more (KI-5).
+     - top level ``latency_cpl_to_r``; ring offsets are not swept (KI-5)
+   * - DR-27
+     - Reads on IDs 0 and 1 are outstanding and the device answers the
+       younger first while R is idle. Its R leaves 16 cycles after the
+       completion, through the three-step ready pick.
+     - high
+     - Not fixed. Listed as KI-36.
+     - no test yet
+   * - DR-28
+     - Three one-beat reads on three IDs are accepted in consecutive cycles.
+       The third enters a non-empty NP queue, its head comes from the register
+       file a cycle later, and its MRd leaves 14 cycles after its AR.
+     - medium
+     - Not fixed. The queue bypasses into the head register only when it is
+       empty. Listed as KI-37.
+     - no test yet
+   * - DR-29
+     - A one-beat completion brings its header and its verdict in the same
+       beat, so a tag lookup started from the header gains no cycle, and a
+       registered tag storage read would feed the ring positions.
+     - medium
+     - ``cpl_match`` answers one cycle after ``cpl_lookup`` from register
+       file outputs plus small compares, and the check stage of
+       ``lrc_rx_tl`` prepares both outcomes.
+     - ``dv/unit/receive``; top level ``latency_cpl_to_r``
+   * - DR-30
+     - The ring write stage keeps the room check, the lap check and the macro
+       write in one cycle.
+     - medium
+     - The commit stage checks room against its own copies of the ring
+       pointers and a registered free pointer, which can only understate
+       room. The rings never refuse an append.
+     - ``dv/unit/receive`` ring pointer assertions; ``make synth``
+   * - DR-31
+     - The latency test issues 32-byte reads at the 64-byte size, so its
+       completions take two beats, and it reports only its worst value over
+       ring offsets it does not control.
+     - low
+     - Not changed. Listed with KI-5.
+     - ``latency_cpl_to_r``

@@ -5,6 +5,8 @@ draw UNIT COUNT  picks COUNT lines of UNIT's RTL with shuf (half control,
                  half data) and appends one row per line to the table.
 replace ID       drops row ID when its line is gone and appends one line of
                  the same unit and class, drawn with shuf.
+add UNIT FILE    appends one row drawn with shuf from the lines of FILE, a
+                 file of UNIT, that no row names yet.
 run [ID ...]     applies each mutant to a copy of the tree and runs its
                  catching test there; every mutant must be killed.
 """
@@ -28,7 +30,7 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 # Unit name, RTL files (globs under rtl/), catching test
 UNITS = {
     "lrc_axi_out": (["outbound/lrc_axi_out*.sv"], "dv/unit/outbound"),
-    "lrc_tag_tracker": (["outbound/lrc_tag_*.sv"], "dv/unit/outbound"),
+    "lrc_tag_tracker": (["outbound/lrc_tag_*.sv", "outbound/lrc_id_order.sv"], "dv/unit/outbound"),
     "lrc_tx_tl": (["transmit/lrc_tx_*.sv"], "dv/unit/transmit"),
     "lrc_axi_in": (["transmit/lrc_axi_in*.sv"], "dv/unit/transmit"),
     "lrc_rx_tl": (["receive/lrc_rx_*.sv"], "dv/unit/receive"),
@@ -356,6 +358,21 @@ def replace(row_id, seed):
     write_table(rows)
 
 
+def add(unit, file, seed):
+    """Append one row from FILE of UNIT, for logic added after the unit's first draw."""
+    rows = read_table()
+    if not any(str(path.relative_to(REPO)) == file for path in unit_files(unit)):
+        sys.exit(f"mutants: {file} is not a file of {unit}")
+    control, data = candidate_lines(unit, taken={(r["file"], int(r["line"])) for r in rows})
+    lines = [line for line in control + data if str(line[0]) == file]
+    picked = shuf(lines, f"{seed}-add-{file}")
+    if not picked:
+        sys.exit(f"mutants: no line to draw in {file}")
+    next_id = 1 + max(int(row["id"]) for row in rows)
+    rows.append(make_row(next_id, unit, picked[0], seed))
+    write_table(rows)
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -366,6 +383,10 @@ def main():
     replace_parser = sub.add_parser("replace")
     replace_parser.add_argument("id")
     replace_parser.add_argument("--seed", default="lulua-rc")
+    add_parser = sub.add_parser("add")
+    add_parser.add_argument("unit", choices=sorted(UNITS))
+    add_parser.add_argument("file")
+    add_parser.add_argument("--seed", default="lulua-rc")
     sub.add_parser("quotas")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
@@ -384,6 +405,9 @@ def main():
         return 0
     if args.command == "replace":
         replace(args.id, args.seed)
+        return 0
+    if args.command == "add":
+        add(args.unit, args.file, args.seed)
         return 0
     return run(args.ids, args.jobs)
 
