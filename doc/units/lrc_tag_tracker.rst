@@ -228,14 +228,23 @@ Read answers
 ------------
 
 Each read ticket takes one of 64 slots and keeps it until its last beat is
-planned. Besides its order list entry, the slot holds the ticket and:
+planned. Besides its order list entry, the slot holds in flops:
 
+- whether the answer comes from tags,
 - the pieces taken for it, real and phantom, and the first tag. The tags of
   one ticket are chained through a next-tag entry per tag, written when the
   next piece is taken. Pieces arrive in AR order, and all pieces of a ticket
   are taken before the next ticket, so they always belong to the latest one,
 - the number of its tags not yet complete, counted down by the table when a
   release completes one of them.
+
+The rest of the ticket (beats, size, burst, address, answer kind and local
+data, 61 bits) is needed only for the offered slot. It is kept in a register
+file of 64 by 61 bits, written at acceptance and read with the slot that the
+pick register is about to load, so the fields arrive together with the pick. A
+ticket written to that slot in the cycle of the read, or while the pick is
+held, is taken from a bypass register instead. The acceptance time is not
+stored, because the deadline already contains it.
 
 A ticket is ready when every piece is taken and its tags are complete, when
 it has expired, when ``drain`` is set, or when it needs no tags. Every slot
@@ -530,11 +539,10 @@ Decisions and limits
   table's registered answer.
 - Up to 64 read tickets and 32 write tickets are outstanding. lrc_axi_out then
   holds further requests off.
-- The read ticket slots are a flop array of 64 entries of 141 bits, above the
-  4,096 bits that the layout flow accepts for one array. They have to move
-  behind ``lrc_ram`` or shrink (the local data and the acceptance time need not
-  be stored per entry) before layout. The ID compare reads all 64 IDs at once,
-  so the IDs stay in flops. The age rows add 64 by 64 flops.
+- The read slots keep in flops only what is looked at for every slot each
+  cycle. The largest of these arrays are the age rows (64 by 64 bits) and the
+  deadlines (64 by 32 bits). The ticket fields register file (64 by 61 bits)
+  fits the 4,096-bit flop limit, so ``lrc_regfile`` builds it from flops.
 - Every slot compares its own deadline each cycle (64 read and 32 write
   subtractions of 32 bits).
 

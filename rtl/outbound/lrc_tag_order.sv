@@ -57,10 +57,20 @@ module lrc_tag_order
   typedef logic [SLOT_BITS-1:0] slot_t;
   typedef logic [TAG_INDEX_BITS-1:0] tag_t;
 
+  // the part of a ticket that only the offer reads
+  typedef struct packed {
+    logic [8:0]  beats;
+    logic [2:0]  size;
+    logic [1:0]  burst;
+    logic [11:0] address;
+    answer_e     answer;
+    logic [31:0] local_data;
+  } ticket_fields_t;
+
   // ===========================================================================
   // SLOTS
   // ===========================================================================
-  read_ticket_t tickets[SLOTS];
+  logic [SLOTS-1:0] from_tags;  // answered from completions
   logic [SLOTS-1:0] live;  // accepted, last beat not yet planned
   logic [SLOTS-1:0] head;  // no older request of the same ID is live
   logic [SLOTS-1:0] expired;
@@ -209,7 +219,6 @@ module lrc_tag_order
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      tickets[tail]     <= ticket;
       taken[tail]       <= '0;
       real_pieces[tail] <= '0;
     end
@@ -224,6 +233,7 @@ module lrc_tag_order
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      from_tags <= '0;
       all_taken <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         open_tags[s] <= '0;
@@ -235,6 +245,7 @@ module lrc_tag_order
       end
 
       if (accept) begin
+        from_tags[tail] <= ticket.answer == ANSWER_TAGS;
         all_taken[tail] <= ticket.answer != ANSWER_TAGS;
       end
       if (take_valid && sum_beats >= (accept ? ticket.beats : latest_target)) begin
@@ -250,7 +261,7 @@ module lrc_tag_order
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      ready[s] = tickets[s].answer != ANSWER_TAGS || drain_active || expired[s] ||
+      ready[s] = !from_tags[s] || drain_active || expired[s] ||
                  (all_taken[s] && open_tags[s] == '0);
     end
   end
@@ -323,6 +334,7 @@ module lrc_tag_order
   slot_t ready_slot;
   logic  head_found;
   slot_t head_slot;
+  slot_t next_slot;
 
   always_comb begin
     ready_found = ready_first != '0;
@@ -339,6 +351,8 @@ module lrc_tag_order
     end
   end
 
+  assign next_slot = ready_found ? ready_slot : head_slot;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid <= 1'b0;
@@ -347,9 +361,71 @@ module lrc_tag_order
     end else if (!hold) begin
       pick_valid <= ready_found || head_found;
       pick_ready <= ready_found;
-      pick_slot  <= ready_found ? ready_slot : head_slot;
+      pick_slot  <= next_slot;
     end
   end
+
+  // ===========================================================================
+  // TICKET FIELDS
+  // ===========================================================================
+  // The acceptance time is not stored, because it is already in the deadline.
+  ticket_fields_t accept_fields;
+  ticket_fields_t stored_fields;
+  ticket_fields_t bypass_fields;
+  ticket_fields_t offer_fields;
+  logic           bypass_valid;
+  logic           read_match;
+  logic           hold_match;
+  logic           bypass_load;
+
+  always_comb begin
+    accept_fields.beats      = ticket.beats;
+    accept_fields.size       = ticket.size;
+    accept_fields.burst      = ticket.burst;
+    accept_fields.address    = ticket.address;
+    accept_fields.answer     = ticket.answer;
+    accept_fields.local_data = ticket.local_data;
+  end
+
+  lrc_regfile #(
+      .WIDTH($bits(ticket_fields_t)),
+      .DEPTH(SLOTS)
+  ) u_fields (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (accept),
+      .write_addr(tail),
+      .write_data(accept_fields),
+      .read      (!hold),
+      .read_addr (next_slot),
+      .read_data (stored_fields)
+  );
+
+  // The register file returns the old row when the row is written in the
+  // cycle it is read, and a held pick is not read again, so a ticket written
+  // to the slot being read or held is kept here instead. Both compares are
+  // made ahead of the late hold.
+  assign read_match  = accept && tail == next_slot;
+  assign hold_match  = accept && tail == pick_slot;
+  assign bypass_load = hold ? hold_match : read_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_valid <= 1'b0;
+    end else if (bypass_load) begin
+      bypass_valid <= 1'b1;
+    end else if (!hold) begin
+      bypass_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bypass_load) begin
+      bypass_fields <= accept_fields;
+    end
+  end
+
+  assign offer_fields = bypass_valid ? bypass_fields : stored_fields;
 
   // The pick is a few cycles old, so it is checked again against the slot.
   assign offer_slot = pick_slot;
@@ -358,8 +434,14 @@ module lrc_tag_order
                           !(retire_valid && retire_slot == pick_slot);
   assign offer_ready = pick_ready && ready[pick_slot];
   always_comb begin
-    offer_ticket    = tickets[pick_slot];
-    offer_ticket.id = ids[pick_slot];
+    offer_ticket            = '0;
+    offer_ticket.id         = ids[pick_slot];
+    offer_ticket.beats      = offer_fields.beats;
+    offer_ticket.size       = offer_fields.size;
+    offer_ticket.burst      = offer_fields.burst;
+    offer_ticket.address    = offer_fields.address;
+    offer_ticket.answer     = offer_fields.answer;
+    offer_ticket.local_data = offer_fields.local_data;
   end
 
   assign offer_deadline      = deadline[pick_slot];
@@ -392,6 +474,10 @@ module lrc_tag_order
   // a ready offer is never picked a second time behind itself
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pick_valid && pick_ready |-> !ready_first[pick_slot]);
+
+  // the fields from the register file or bypass belong to the offered slot
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      offer_valid |-> (offer_fields.answer == ANSWER_TAGS) == from_tags[pick_slot]);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       done_hit |-> open_tags[done_slot] != '0 || (take_real && take_slot == done_slot));
