@@ -26,16 +26,10 @@ INITIAL_STATE_TESTS = [("cocotb_top_random", f"random_traffic_s{seed}") for seed
     ("cocotb_top_errors", "containment_err_fatal"),
     ("cocotb_top_link", "release_first_cycle"),
 ]
-KNOWN_INITIAL_STATE = {
-    (name, seed): "an lrc_ram assertion fails at time 0 on the random initial state, in the posted ring with "
-                  "seed 11 and in the message queue of lrc_rx_tl with seed 23, before any clock edge"
-    for seed in INITIAL_STATE_SEEDS for _, name in INITIAL_STATE_TESTS}
 
 
 @pytest.mark.parametrize("module, testcase, seed", [
-    pytest.param(module, name, seed, id=f"{name}-init{seed}",
-                 marks=pytest.mark.xfail(reason=KNOWN_INITIAL_STATE[(name, seed)], strict=False))
-    if (name, seed) in KNOWN_INITIAL_STATE else pytest.param(module, name, seed, id=f"{name}-init{seed}")
+    pytest.param(module, name, seed, id=f"{name}-init{seed}")
     for seed in INITIAL_STATE_SEEDS for module, name in INITIAL_STATE_TESTS])
 def test_top_initial_state(module, testcase, seed):
     run_top(module, testcase, seed=seed)
