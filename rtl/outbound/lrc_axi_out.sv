@@ -208,12 +208,12 @@ module lrc_axi_out
   // RE-ISSUE STORE
   // ===========================================================================
   // Every I/O and configuration TLP is kept by its tag until the tag is
-  // reused, so a CRS completion can send the same request again.
-  tlp_beat_t                     store         [NP_TAGS];
+  // reused, so a CRS completion can send the same request again. Such a TLP
+  // is one beat with at most one DW of data, so only that DW is kept.
+  parked_t                       store         [NP_TAGS];
   logic                          reissue_held;
   tlp_beat_t                     reissue_tlp;
   logic                          store_write;
-  tlp_beat_t                     store_tlp;
   logic      [NP_INDEX_BITS-1:0] store_index;
   logic      [NP_INDEX_BITS-1:0] reissue_index;
 
@@ -232,10 +232,15 @@ module lrc_axi_out
 
   always_ff @(posedge clk) begin
     if (reissue_valid && reissue_ready) begin
-      reissue_tlp <= store[reissue_index];
+      reissue_tlp            <= '0;
+      reissue_tlp.hdr        <= store[reissue_index].hdr;
+      reissue_tlp.sop        <= 1'b1;
+      reissue_tlp.eop        <= 1'b1;
+      reissue_tlp.data[31:0] <= store[reissue_index].data;
     end
     if (store_write) begin
-      store[store_index] <= store_tlp;
+      store[store_index].hdr  <= np_tlp.hdr;
+      store[store_index].data <= np_tlp.data[31:0];
     end
   end
 
@@ -293,7 +298,6 @@ module lrc_axi_out
   assign store_write = np_valid && np_ready && source != SOURCE_REISSUE && !hdr_is_mem(
       np_tlp.hdr.fmt_type
   );
-  assign store_tlp = np_tlp;
   assign store_index = NP_INDEX_BITS'(TAG_INDEX_BITS'(np_tlp.hdr.tag) - NP_BASE);
 
   assign err = '0;
@@ -324,6 +328,8 @@ module lrc_axi_out
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       store_write |-> TAG_INDEX_BITS'(np_tlp.hdr.tag) >= NP_BASE);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      store_write |-> np_tlp.sop && np_tlp.eop && !np_tlp.bad && np_tlp.hdr.length <= 10'd1);
 `endif
 
 endmodule
