@@ -12,27 +12,23 @@ root=$(pwd)
 work="$root/build/syn"
 mkdir -p "$work"
 
-# A unit reads the package, the common wrappers and its own folder, so that
-# its netlist is reused until one of those changes. The glue reads everything.
+# A unit reads only the files that its own hierarchy uses, as slang lists
+# them, so that its netlist is reused until one of those changes. The glue
+# reads everything.
 sources_of() {
-  local folder
-  case $1 in
-    lrc_axi_in | lrc_tx_tl) folder=transmit ;;
-    lrc_axi_out | lrc_tag_tracker) folder=outbound ;;
-    lrc_rx_tl | lrc_order) folder=receive ;;
-    lrc_dl_tx) folder=dl_tx ;;
-    lrc_dl_rx) folder=dl_rx ;;
-    lrc_err | lrc_regs | lrc_cfg) folder=ctrl ;;
-    *)
-      python3 scripts/filelist.py rtl/lrc.f | tr '\n' ' '
-      return
-      ;;
-  esac
-  {
-    echo "$root/rtl/lrc_pkg.sv"
-    python3 scripts/filelist.py rtl/common/common.f
-    python3 scripts/filelist.py "rtl/$folder/$folder.f"
-  } | tr '\n' ' '
+  if [ "$1" = lrc_top ]; then
+    python3 scripts/filelist.py rtl/lrc.f | tr '\n' ' '
+    return
+  fi
+  # shellcheck disable=SC2046
+  slang -q --top "$1" -DSYNTHESIS syn/lrc_macros_bb.sv $(python3 scripts/filelist.py rtl/lrc.f) \
+    --Mmodule "$work/$1.deps" --depfile-trim >"$work/$1.deps.log" 2>&1 || {
+    echo "synth: slang could not list the sources of $1" >&2
+    return 1
+  }
+  # Keep the order of the file list, packages first
+  python3 scripts/filelist.py rtl/lrc.f |
+    grep -xF -f <(sed "s|^\([^/]\)|$root/\1|" "$work/$1.deps") | tr '\n' ' '
 }
 
 # Yosys abc hangs where TERM is unset and TMPDIR is long
