@@ -161,9 +161,9 @@ inside the same path.
      - Stage
      - Cycles
    * - AR accepted to first beat of its MRd on ``link_tx``
-     - ``lrc_axi_out``: AR register and window match, two stages of read
-       piece generation, tag and TLP formation
-     - 4
+     - ``lrc_axi_out``: AR register and window match, piece generation, tag
+       and TLP formation
+     - 3
    * -
      - ``lrc_tx_tl``: queue write with the head qualified as it enters an
        empty queue, issue among qualified heads
@@ -172,32 +172,33 @@ inside the same path.
      - ``lrc_dl_tx`` with LCRC
      - 6
    * -
-     - spare
-     - 0
+     - spare, held for a second stage of read piece generation
+     - 1
    * - Last beat of a one-beat completion on ``link_rx`` to first RVALID
      - ``lrc_dl_rx``
      - 4
    * -
-     - ``lrc_rx_tl``: header decode and checks, class and ring position,
-       ring line write and commit
+     - ``lrc_rx_tl``: header checks, commit and arrival, ring line write
      - 3
    * -
      - ``lrc_order``
      - 1
    * -
-     - ``lrc_tag_tracker``: the completion that finishes its tag and may
-       leave at once is forwarded to the R stage from the ring's line
-       register, so no ring read follows the release
+     - ``lrc_tag_tracker``: release, ring read and R register
      - 3
    * -
      - spare
      - 1
 
-The tag tracker starts its tag lookup from the header as soon as
-``lrc_rx_tl`` has decoded it, ahead of the LCRC verdict, so the registered
-reads of the tag storage fall inside the receive stages. A completion that
-cannot leave at once (its tag is not the oldest of its AXI ID, or R is busy)
-is read from the ring later and is outside the budget, as is any contention.
+``lrc_dl_rx`` hands a TLP's last beat and its verdict to ``lrc_rx_tl`` in the
+same cycle, so the check stage of ``lrc_rx_tl`` cannot run ahead of the
+verdict and costs one cycle of its own. The tag tracker pays for it. A
+one-tag read that waits in the answer planner reads its ring line in the
+cycle of the release that completes its tag, taking the line from the
+release, so RVALID rises three cycles after the release. A read of
+several tags, and a beat that spans two ring lines, take one cycle more. Any
+contention is outside the budget, including a completion whose tag is not the
+oldest of its AXI ID or that meets a busy R channel.
 
 Resets
 ------
