@@ -571,16 +571,15 @@ an expected failure at the time of writing, except
      - Issue
      - Reason or status
    * - KI-1
-     - Timing at 1.876 ns is missed before placement on register-to-register
-       paths of ``lrc_rx_tl`` (ring append, ``u_parse.segment`` to the ring
-       macros, 53 levels, -874.6 ps), ``lrc_axi_out`` (read piece generator,
-       46 levels, -339.0 ps, and write emitter, 45 levels, -165.7 ps) and
-       ``lrc_tx_tl`` (completion queue head to the issue stage, 57 levels,
-       -271.2 ps with the area script). ``lrc_tag_tracker`` has no figure.
-     - Each path does a whole step in one cycle and needs another pipeline
-       stage. Two synthesis strategies (speed and area scripts) were tried and
-       the clock was not relaxed. Figures are in the synthesis notes
-       (``make synth``).
+     - Timing at 1.876 ns is missed before placement on one register-to-register
+       path: the read piece generator of ``lrc_axi_out`` (``u_read.gen_beats`` to
+       ``u_read.walk_address`` and ``u_read.tlp``, 44 levels, -220.3 ps). It also
+       drives ``cfg_request`` and ``rd_take_info`` through 42 to 44 levels.
+     - A two-stage generator met timing (+391.2 ps) but made release to RVALID 5 to
+       6 cycles on two of eight reads in ``test_latency`` and answered the timeout
+       storm up to 25 cycles late, and the cause was not found. It is not merged.
+       The figure is from the last ``lrc_axi_out`` run of ``make synth``
+       (``doc/synthesis.rst``).
    * - KI-2
      - The pnr target is not built, and the gate-level check of the
        synthesized netlist in Icarus is not run.
@@ -592,16 +591,14 @@ an expected failure at the time of writing, except
        two cycles of RAM latency. Header-only TLPs and posted writes meet 2
        cycles. Completion latency has no target.
    * - KI-5
-     - A completion beat that spans two completion-ring lines reaches RVALID
-       in 5 cycles and runs R at half rate.
-     - The ring is read one line per cycle. One-line completions meet the
-       4-cycle stage budget, and the 12-cycle target is met at 12.
-   * - KI-6
-     - Flop arrays above 4,096 bits remain: the transmit header queues, the
-       read piece queue of ``lrc_axi_in`` and the 64-entry read ticket array
-       and age table of ``lrc_tag_tracker``.
-     - The synthesis setup raises the flow's memory limit to 16,384 bits for
-       them. Moving them behind ``lrc_ram`` would save area.
+     - A read of several tags, and a completion beat that spans two ring lines,
+       reach RVALID 4 cycles after the release, one more than the budget of 3, and a
+       beat that spans two lines runs R at half rate. ``latency_cpl_to_r`` issues
+       32-byte reads at the 64-byte size and reports only its worst value over ring
+       offsets it does not control.
+     - Only a one-tag read waiting in the planner starts in its release cycle. The
+       ring is read one line per cycle. The 12-cycle target is met at 12, but ring
+       offsets are not swept.
    * - KI-8
      - ``lrc_axi_out`` splits posted writes at 256 bytes when MPS is larger,
        limits I/O and configuration accesses to one DW, and holds at most 64
@@ -616,23 +613,20 @@ an expected failure at the time of writing, except
      - Such requests are unsupported from below, so no data is kept. The
        error report carries one header a cycle.
    * - KI-10
-     - ``lrc_dl_tx`` truncates a TLP being packed when a drain starts, and a
-       fresh TLP whose data has not arrived, because ``lrc_tx_tl`` paused
-       inside it, holds back DLLPs behind it. After an uncorrectable framing
-       DW in the replay ring the TLPs from it on are never resent, and the
-       link recovers only through containment.
-     - The link is going down in the first case. A TLP cannot be interrupted
-       on the link, and waiting for a whole TLP would break the 6-cycle
-       latency. The replay ring cannot be parsed past that DW
-       (``test_replay_framing_error``).
+     - ``lrc_dl_tx`` cuts off the TLP being sent when a drain starts. After an
+       uncorrectable framing DW in the replay ring the TLPs from it on are never
+       resent, and the link recovers only through containment.
+     - The link is being disabled or is down during such a drain, and the link
+       model checks for gaps only while ``link_disable_req`` is low. The replay
+       ring cannot be parsed past that DW (``test_replay_framing_error``).
    * - KI-11
      - A released completion that copies a piece of a tag freed and reused
        for a request of the same shape is taken as data for the new request
        (``test_copy_for_reused_tag``, expected failure). A second copy of a
        CRS completion counts as one more retry.
-     - The copy carries nothing that tells the two lives of the tag apart.
-       The freed tag passes a 248-deep free queue first. The CRS case is not
-       tested.
+     - The copy carries nothing that tells the two lives of the tag apart. A
+       generation bit would have to travel with the completion from ``lrc_rx_tl``.
+       The CRS case is not tested.
    * - KI-13
      - The storm window opens at the first timeout, so a storm that straddles
        two windows can need up to twice the threshold.
@@ -644,19 +638,13 @@ an expected failure at the time of writing, except
    * - KI-19
      - Mutants 8 and 17 are waived and mutant 3 is proved equivalent
        (``dv/mutants/waivers.tsv``). Mutant 8 has no eqy proof.
-     - The eqy run on ``lrc_tag_table`` did not finish within 15 minutes.
+     - The eqy run on ``lrc_tag_table`` did not finish within 15 minutes, and no
+       reduced-configuration proof was tried.
    * - KI-20
      - A device read answered with CA is reported as Completer abort without
        its header.
      - ``lrc_axi_in`` keeps only the completion fields of a read, not its
        header.
-   * - KI-21
-     - A memory read with TH set carries ST[7:0] in its byte-enable field, but
-       ``lrc_rx_check`` applies the byte-enable rules to it, so it can be
-       taken as malformed, and a failed one gets Byte Count and Lower Address
-       from those bits.
-     - Normalizing the enables belongs in the commit stage of ``lrc_rx_tl``,
-       which is one of the paths to time first (KI-1).
    * - KI-22
      - The operand length and natural alignment of an AtomicOp from below are
        not checked. A malformed AtomicOp gets UR with a Byte Count taken from
@@ -673,7 +661,9 @@ an expected failure at the time of writing, except
        in the decode registers of ``lrc_axi_out`` behind a stalled burst has
        no ticket yet, and the drain takes the rest of the stalled burst
        first, so a long burst accepted just after a short stalled one can be
-       answered after the timeout plus 64 cycles.
+       answered after the timeout plus 64 cycles. ``write_deadline_4k_smallest_timeout``
+       may pass because the 256-byte writes ahead of the 4 KB write expire first, and
+       it runs on seed 1 only.
      - Found by reasoning from the deadline budget, not by a test. Sending
        the write ticket from the AW register, with the W beats still owed
        ahead of it in its budget, would close it.
@@ -684,43 +674,117 @@ an expected failure at the time of writing, except
        one point. Counting from reset would need the counters cleared at
        reset, which is not built.
    * - KI-26
-     - The ``lrc_ring`` data read-back is proved only to 5 steps and
-       ``lrc_tag_table`` ownership only to 10 steps. Drain and
-       ``link_reset`` are held low in every formal harness, and the tag
-       tracker above ``lrc_tag_table`` is in no proof.
-     - k-induction and PDR did not close within 5 minutes for those two. The
-       Verilator runs of the same properties and the unit tests cover the
-       rest.
+     - The ``lrc_ring`` data read-back is proved to 5 steps and
+       ``lrc_tag_table`` ownership to 12 steps. The replay proof closes only with
+       TLPs of 8 to 11 ring DWs (at most four in the reduced ring), has no ECC
+       injection and leaves the replay timer limit free. Drain and link reset are
+       held low in the ``lrc_order`` harness, and the tag tracker above
+       ``lrc_tag_table`` is in no proof.
+     - k-induction and PDR did not close within 5 minutes for those. With 4 to
+       7 DWs per TLP the replay induction step gave no answer in 10 minutes. The
+       Verilator runs of the same properties and the unit tests cover the rest.
    * - KI-29
-     - ``make synth`` has not completed. The speed script did not finish
-       ``lrc_tx_tl`` in 40 minutes, ``lrc_tag_tracker`` was stopped in ABC
-       after 73 minutes, and the full design has not been timed from unit
-       netlists of one version of the sources.
-     - The flat run does not finish (782,009 generic gates in one ABC call),
-       so the units are synthesized separately, which takes several hours on
-       a shared machine.
+     - TIMING_PENDING
+     - TIMING_PENDING
    * - KI-30
-     - Combinational paths from a unit input to a unit output fail in the
-       unit's own run under the half-cycle port budgets, for example
-       ``lrc_order`` ``arrival`` to ``arrival_stamp`` (21 levels),
-       ``lrc_axi_out`` ``settings`` to ``ar_ready`` (27) and ``lrc_rx_tl``
-       ``settings`` to the ring read-ready signals (48).
-     - ``make synth`` judges them in the full design. A layout unit by unit
-       with the same SDC would fail on them unless the unit ports are
-       registered or given their own budgets.
-   * - KI-31
-     - With some seeds of the random initial state (11 and 23 were seen), an
-       ``lrc_ram`` assertion fails at time 0, before any clock edge, in the
-       posted ring or the message queue of ``lrc_rx_tl``.
-     - Verilator evaluates the clocked assertions once on the random initial
-       values, while the synchronized reset inside the block is still random.
-       Every top-level test runs with seed 1, which does not show it.
+     - Combinational paths from a unit input to a unit output, or to a
+       register through more than about twenty levels, fail in the unit's own run
+       under the half-cycle port budgets. Examples are ``lrc_rx_tl`` ``rx_valid`` to
+       ``cpl_lookup`` (22 levels), ``drain`` to the ring read-ready signals (19 to
+       21), ``lrc_order`` ``arrival`` to ``arrival_stamp`` (18), ``lrc_dl_tx``
+       ``drain`` to ``u_buffer.loaded`` (25) and ``settings`` to
+       ``u_replay.timer_count`` (26), and ``drain`` to the ready outputs of
+       ``lrc_tx_tl``, ``lrc_axi_in`` and ``lrc_axi_out``.
+     - ``make synth`` judges them in the full design, where the unit ports are
+       internal nets. A layout unit by unit with the same SDC would fail on them
+       unless ``drain`` and the completion lookup are registered, which moves drain
+       timing between units and costs a cycle on the completion path.
    * - KI-32
-     - The per-ID order lists of B (``lrc_tag_write``) and R
-       (``lrc_tag_order``) repeat the same link and pick logic, and
-       ``lrc_axi_out_read`` and ``lrc_axi_out_write`` repeat the window lookup
-       and ticket handling.
-     - One shared submodule could serve each pair. Not done.
+     - ``lrc_axi_out_read`` keeps its own AR register, window match,
+       translation and route beside the shared decode stage that AW uses.
+     - The read path through the shared stage belongs to the two-stage read
+       generator of KI-1, which is not merged. The per-ID order lists of B and R
+       share ``lrc_id_order``.
+   * - KI-33
+     - A read timeout is reported to ``lrc_err``, and its tag quarantined,
+       only when the answer planner reaches that read. With other answers queued
+       ahead it can be seen up to 64 cycles after it is due, beyond the 16-cycle
+       trigger budget for the storm and quarantine triggers.
+     - The planner in ``lrc_tag_read`` would have to act on a timeout decided at
+       expiry. The top-level trigger tests expire one read at a time and meet the
+       budget.
+   * - KI-34
+     - A fresh TLP of more than two input beats reaches ``link_tx`` one cycle
+       later per beat past the second, and ``lrc_dl_tx`` grew by about 35 % in
+       cells (157,688) for its eight-line stream buffer.
+     - A TLP starts only once its last beat is in the input register, so that it
+       leaves without a gap. Four lines could not take a TLP still arriving and keep
+       48 B per cycle under backpressure. Header-only TLPs keep 6 cycles.
+   * - KI-35
+     - A drain that has not yet reached its link reset cancels a replay index
+       lookup in flight, so the purge is lost and the ring's free position stays
+       behind ACKD_SEQ.
+     - Found by the replay proof work. Harmless today because ``lrc_err`` ends
+       every drain with a link reset. Not tested.
+   * - KI-36
+     - Reads on AXI IDs 0 and 1 are outstanding and the device answers the
+       younger first while R is idle. Its R leaves about 16 cycles after the
+       completion instead of 12, through the three-step ready pick.
+     - Found by the budget review with a probe on the design before the timing
+       work. Loading a completed first-of-ID ticket straight from the release when
+       nothing else is ready would close it. No test.
+   * - KI-37
+     - Three one-beat reads on three IDs accepted in consecutive cycles: the
+       third enters a non-empty NP queue, its head comes from the register file a
+       cycle later, and its MRd leaves about 14 cycles after its AR.
+     - Found by the budget review. The queue bypasses into its head register only
+       when it is empty. Back-to-back reads are counted as contention, but the cost
+       is larger than the arbitration. No test.
+   * - KI-38
+     - The random tests check completions other than the head one of a CPU
+       read only at its last R beat, send posted TLPs from at most eight requester
+       IDs, and set both IDO enables together.
+     - A too-early R beat whose write's B comes before the last beat is not seen.
+       Misses and replacements in the requester ID table of ``lrc_order`` are
+       checked by its unit test only.
+   * - KI-39
+     - An NP request whose tag expires in the cycle before its grant is sent
+       anyway.
+     - Expiry is qualified a cycle ahead in ``lrc_tx_tl``. The tag tracker
+       quarantines a tag sent after its timeout, so its completion cannot match a
+       new request.
+   * - KI-40
+     - ``cp_rand_ur_write`` relies on the UNSUPPORTED bit of ERR_STATUS, which
+       UR device reads in the same run also set.
+     - The drop itself is shown by the check that no host write lands in the
+       bridge window.
+   * - KI-41
+     - Below a completion timeout of about 64 cycles plus the trigger
+       latency, no 4 KB request can meet the answer bound, though the specification
+       gives no lower limit for the timeout register.
+     - Found by reasoning. The Device Control 2 ranges are far above it. Not
+       tested.
+   * - KI-42
+     - After containment triggers, OKAY beats from completions received
+       before the trigger can still be presented on R for up to 4 cycles.
+     - Seen in ``contain_split_read_ring_ecc``. The specification gives no cycle by
+       which a half-sent burst must switch to SLVERR.
+   * - KI-43
+     - R of a read split over several tags starts only when every tag has
+       completed.
+     - Found by a probe. Allowed by the specification, but the R latency of such a
+       read is set by its last completion.
+   * - KI-44
+     - Two nullified TLPs that end in the same beat raise one uncorrectable
+       internal error pulse.
+     - The error is a one-cycle pulse per beat.
+   * - KI-45
+     - ``lrc_tag_order`` and ``lrc_tag_read`` changed after the timing work for
+       faster timeout answers and the ticket register file, and their new paths
+       (the pick hold into the register file read enable, the bypass mux, the 64:1
+       muxes of the first tag and expiry) are timed only in the last
+       ``lrc_tag_tracker`` run.
+     - See the synthesis notes for that run.
 
 Not covered
 -----------

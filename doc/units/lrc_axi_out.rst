@@ -235,5 +235,5 @@ Verification
 ------------
 
 The unit is verified together with lrc_tag_tracker, see that unit's
-Verification section. ``test_latency`` checks the budget of four cycles from
+Verification section. ``test_latency`` checks the budget of three cycles from
 the AR handshake to the first NP beat offered.

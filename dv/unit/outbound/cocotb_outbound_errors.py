@@ -24,7 +24,7 @@ async def test_latency(dut):
         await tb.drain_all()
         accepted = tb.ar_log[-1]["cycle"]
         offered = [c for c in tb.np_offer_cycles if c >= accepted][0]
-        tb.check(offered - accepted <= 4, f"AR to MRd {offered - accepted} cycles")
+        tb.check(offered - accepted <= 3, f"AR to MRd {offered - accepted} cycles")
         released = tb.release_cycles[-1]
         first_r = [c for c in tb.r_valid_cycles if c >= released][0]
         tb.check(first_r - released <= 3, f"release to RVALID {first_r - released} cycles")

@@ -64,14 +64,15 @@ cocotbext-axi, cocotbext-pcie, pytest), then runs `make lint` (Verilator
 branch and cover point data collected), `make coverage` (merges that data and fails
 below 90 % of lines or branches, on any cover point of the test plan that its
 own test does not hit, and on any check that cannot run), `make formal`
-(SymbiYosys proofs of `lrc_fifo`, `lrc_order`, `lrc_ring` and `lrc_tag_table`
-at reduced sizes) and `make mutants` (30 one-line RTL faults, each of which
-must make its test fail). Verilator 5.052, slang, SymbiYosys and Yosys with
+(SymbiYosys proofs of `lrc_fifo`, `lrc_order`, `lrc_ring`, `lrc_tag_table`
+and the replay sequencing of `lrc_dl_tx` at reduced sizes) and `make mutants`
+(34 one-line RTL faults, each of which must make its test fail). Verilator 5.052, slang, SymbiYosys and Yosys with
 `read_slang` must be on `PATH`.
 
 `make model` runs the three Murphi models with rumur and `make synth`
-synthesizes the units with the OpenROAD flow scripts (`FLOW_HOME`) and times
-the linked netlists with OpenSTA. Neither is part of `make ci`.
+synthesizes the units one by one with the OpenROAD flow scripts (`FLOW_HOME`)
+and times each unit and the linked full design with OpenSTA. Neither is part
+of `make ci`.
 
 ## Results
 
