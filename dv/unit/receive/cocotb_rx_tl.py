@@ -628,6 +628,26 @@ async def test_drain_and_link_reset(dut):
 
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
+async def test_data_credit_overflow(dut):
+    """Posted payload past the advertised data credits is a receiver overflow."""
+    rng = random.Random(7)
+    settings = Settings(max_payload=2)
+    bench = RxBench(dut, settings, rng)
+    bench.hold["write"] = True
+    await bench.start()
+    # 512-byte writes take 32 data credits each, well inside the header credits,
+    # and the last one is the first that no longer fits
+    packets = [Packet(mwr(rng, 128)) for _ in range(P_DATA // 32 + 1)]
+    await bench.send(pack(packets, rng), respect_credits=False)
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+    assert ERR_RX_OVERFLOW in bench.got["err_bits"]
+    bench.hold["write"] = False
+    await bench.wait_idle()
+    assert len(bench.got["writes"]) == P_DATA // 32, len(bench.got["writes"])
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def test_completion_ring_full(dut):
     """Expected completions past the completion ring's space are dropped, committed data stays."""
     rng = random.Random(9)
