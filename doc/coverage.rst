@@ -348,8 +348,9 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` on the data of one
-``make test`` run of the whole suite on a clean clone: 106 passing runs were
-counted, and the two runs that are expected failures were set aside.
+``make ci`` run on a clean clone, after the timing work on the RTL. 144
+passing runs were counted, and the one run that is an expected failure
+(``cocotb_outbound_known``) was set aside with its records.
 
 .. list-table::
    :header-rows: 1
@@ -358,54 +359,19 @@ counted, and the two runs that are expected failures were set aside.
      - Result
      - Target
    * - Line coverage of the RTL
-     - 99.4 % (2,809 of 2,827 lines)
+     - 99.4 % (3,033 of 3,050 lines)
      - at least 90 %
    * - Branch coverage of the RTL
-     - 98.0 % (1,749 of 1,784 branches)
+     - 98.3 % (1,869 of 1,902 branches)
      - at least 90 %
-   * - Cover properties of ``dv/top/lrc_cover.sv`` at the time, hit by their
-       own test
-     - 57 of 57
+   * - Cover points of the test plan hit by their own test
+     - 100 of 100 (60 cover properties, 40 records)
      - all
 
 Eleven rows of ``dv/coverage/exclusions.tsv`` take out 108 source lines, all
 of them constant functions of the CRC and SECDED modules. Every file is at or
 above 90 % of its lines except ``lrc_ram.sv`` (17 of 19). The files below 90 %
-of their branches are ``lrc_tag_tracker.sv`` (7 of 8) and
-``lrc_transmit_pkg.sv`` (1 of 2).
-
-That run came before the cover points of the link and random tests were
-collected. The 43 points that the link and random tests provoke were then
-checked on their own: the link tests and the 16 random tests were run with
-``LRC_COVERAGE=1`` (all passed), and the cover point table of those runs was
-made with the ``read_cover_points`` and ``cover_hits`` functions of
-``scripts/coverage.py``. The script itself stopped before its table with status
-2, because ``lrc_regfile.sv`` has procedural code and no testbench instantiates
-it yet. 42 of the 43 points were hit by their own test. ``cp_rand_ido`` was hit
-by no run, because the random tests did not yet set the IDO attribute on a
-device TLP. The line and branch figures of that partial run mean nothing for
-the whole design and are not given.
-
-Once the device set the IDO attribute on some of its writes, MSIs, reads and
-completions, the 16 random tests were run again with ``LRC_COVERAGE=1`` and all
-passed. ``scripts/coverage.py`` again stopped with status 2 on
-``lrc_regfile.sv``, so the rows below come from the same two functions over
-the 16 data files. IDO is enabled on seeds 11 and 37 only.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - ``cp_rand_ido`` hits
-   * - ``random_traffic_s11``
-     - 43
-   * - ``random_traffic_s37``
-     - 18
-   * - ``random_errors_s11``, ``random_errors_s37``
-     - 15, 6
-   * - ``random_request_errors_s11``, ``random_request_errors_s37``
-     - 10, 1
-   * - ``random_reset_s11``, ``random_reset_s37``
-     - 29, 13
-
-Every other ``cp_rand_*`` point was hit by its own test in the same runs.
+of their branches are ``lrc_axi_out_decode.sv`` (14 of 16),
+``lrc_tag_tracker.sv`` (7 of 8) and ``lrc_transmit_pkg.sv`` (1 of 2).
+``cp_rand_ido`` is hit on the seeds that enable IDO (11 and 37), 174 times in
+``random_traffic`` itself.

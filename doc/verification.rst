@@ -493,15 +493,17 @@ two phases (clean and corrupted) see the same error count.
 
 The containment trigger is measured from the end beat of the ERR_FATAL on
 ``link_rx``. Detection happens inside the block after the receive stages of
-``lrc_dl_rx`` and ``lrc_rx_tl`` (6 cycles in the latency budget), so the test
-allows 16 cycles beyond those.
+``lrc_dl_rx`` and ``lrc_rx_tl`` (7 cycles in the latency budget). The test
+counts 6 of them as detection latency and allows 16 cycles beyond those, which
+is one cycle stricter than the budget.
 
 Results
 -------
 
-The figures below were measured by ``make test`` (the tests of
-``dv/top/test_top_perf.py`` and the two latency tests), which also writes them
-to ``build/measurements.txt``. Every environment self-test passes.
+The figures below were measured by ``make test`` in one ``make ci`` run on a
+clean clone (the tests of ``dv/top/test_top_perf.py``, the two latency tests
+and the trigger latency tests of ``dv/top/test_top_contain.py``), which also
+writes them to ``build/measurements.txt``. Every environment self-test passes.
 
 .. list-table::
    :header-rows: 1
@@ -528,11 +530,57 @@ to ``build/measurements.txt``. Every environment self-test passes.
      - 51.2 B per cycle
      - reported
    * - ``error_recovery_transmit``
-     - 83.1 % of clean
+     - 81.8 % of clean
      - at least 70 %
    * - ``error_recovery_receive``
      - 100.1 % of clean
      - at least 70 %
+
+The containment trigger latency is measured from the detection cycle that the
+test plan defines for each trigger. The first dropped device write is
+reported, with a negative figure where a write that ended before detection was
+already dropped, and so is the first SLVERR answer to a read that was
+outstanding at the trigger.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trigger
+     - Link disable request
+     - First dropped write
+     - First SLVERR
+   * - ERR_FATAL message
+     - 3
+     - -11
+     - 5
+   * - Uncorrectable internal error
+     - 10
+     - -5
+     - 12
+   * - Timeout storm
+     - -2
+     - -16
+     - 2
+   * - Quarantine limit
+     - -6
+     - -20
+     - -4
+   * - Surprise down
+     - 1
+     - -14
+     - 3
+   * - Write deadline
+     - 3
+     - -12
+     - 5
+   * - Posted progress timer
+     - 0
+     - -14
+     - 2
+
+All figures are in cycles, and the target is at most 16 for the disable
+request. Storm and quarantine containment come before the timeout is due,
+because requests time out early by their own length and the answer pipeline.
 
 The tests that fail against the design stay in the suite, marked as expected
 failures with their reason, and are listed with the known issues.

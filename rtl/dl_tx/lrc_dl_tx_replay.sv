@@ -380,8 +380,8 @@ module lrc_dl_tx_replay
 
   // Walker: reads each framing DW in the buffer, then checks the index entry
   // of its sequence number to tell a dead TLP from the one that reused it.
-  assign framing = slot_data[walk_pos[SLOT_POS_BITS-1:0]];
-  assign framing_bad = slot_bad[walk_pos[SLOT_POS_BITS-1:0]];
+  assign framing = slot_data[SLOT_POS_BITS'(walk_pos)];
+  assign framing_bad = slot_bad[SLOT_POS_BITS'(walk_pos)];
   assign parse_length = {framing[14:8], framing[7:4]};
   assign parse_seq = {framing[19:16], framing[31:24]};
   assign walk_start = walk_pos;

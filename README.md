@@ -76,9 +76,9 @@ of `make ci`.
 
 ## Results
 
-Measured by `make test` with the top-level tests in `dv/top/test_top_perf.py`
-and `dv/top/test_top_mmio.py` / `test_top_dma.py` (one `MEASURE` line each,
-collected in `build/measurements.txt`).
+Measured by `make test` with the top-level tests in `dv/top/test_top_perf.py`,
+`test_top_mmio.py`, `test_top_dma.py` and `test_top_contain.py` (one `MEASURE`
+line each, collected in `build/measurements.txt`).
 
 | Figure | Result | Target |
 | --- | --- | --- |
@@ -88,11 +88,14 @@ collected in `build/measurements.txt`).
 | Receive, 256-byte posted writes | 54.1 B per cycle | at least 48 |
 | Device reads at MPS 128 | 42.7 B per cycle | reported |
 | Device reads at MPS 256 | 51.2 B per cycle | reported |
-| Transmit with 1 TLP in 500 corrupted | 83.1 % of clean | at least 70 % |
+| Transmit with 1 TLP in 500 corrupted | 81.8 % of clean | at least 70 % |
 | Receive with 1 TLP in 500 corrupted | 100.1 % of clean | at least 70 % |
+| Detection to link disable request, worst of seven containment triggers | 10 cycles (uncorrectable internal error) | at most 16 |
 
-`make model` results are in `doc/models.rst`, proofs in `doc/formal.rst` and
-coverage figures in `doc/coverage.rst`. Timing at 1.876 ns is missed before
-placement on register-to-register paths of `lrc_axi_out`, `lrc_tx_tl` and
-`lrc_rx_tl`, and `make synth` has not completed on every unit
-(`doc/synthesis.rst`). The known issues are listed in `doc/verification.rst`.
+`make coverage` measures 99.4 % of lines and 98.3 % of branches of the RTL and
+hits all 100 cover points of the test plan. `make model` results are in
+`doc/models.rst`, proofs in `doc/formal.rst` and coverage figures in
+`doc/coverage.rst`. `make synth` results are in `doc/synthesis.rst`: every
+unit but `lrc_axi_out` meets 1.876 ns register to register before placement,
+and the read piece generator of `lrc_axi_out` misses it. The known issues are
+listed in `doc/verification.rst`.
