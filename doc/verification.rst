@@ -621,7 +621,8 @@ an expected failure at the time of writing, except
    * - KI-1
      - Timing at 1.876 ns is missed before placement on one register-to-register
        path: the read piece generator of ``lrc_axi_out`` (``u_read.gen_beats`` to
-       ``u_read.walk_address`` and ``u_read.tlp``, 44 levels, -220.3 ps). It also
+       ``u_read.tlp`` and ``u_read.walk_address``, 44 levels, -359.3 ps in
+       ``make synth``, -220.3 ps in an earlier run of the same path). It also
        drives ``cfg_request`` and ``rd_take_info`` through 42 to 44 levels.
      - A two-stage generator met timing (+391.2 ps) but made release to RVALID 5 to
        6 cycles on two of eight reads in ``test_latency`` and answered the timeout
@@ -732,8 +733,13 @@ an expected failure at the time of writing, except
        7 DWs per TLP the replay induction step gave no answer in 10 minutes. The
        Verilator runs of the same properties and the unit tests cover the rest.
    * - KI-29
-     - TIMING_PENDING
-     - TIMING_PENDING
+     - ``make synth`` has not completed ``lrc_tag_tracker``, so the tag
+       tracker has no timing or area figure and the full design has not been
+       timed from unit netlists of one version of the sources. The other ten
+       units are synthesized from one version and are in the synthesis notes.
+     - ABC ran for more than 50 minutes on the reworked tracker without
+       finishing, and an earlier run was stopped after 98 minutes. The flat
+       run does not finish either (782,009 generic gates in one ABC call).
    * - KI-30
      - Combinational paths from a unit input to a unit output, or to a
        register through more than about twenty levels, fail in the unit's own run
@@ -830,9 +836,8 @@ an expected failure at the time of writing, except
      - ``lrc_tag_order`` and ``lrc_tag_read`` changed after the timing work for
        faster timeout answers and the ticket register file, and their new paths
        (the pick hold into the register file read enable, the bypass mux, the 64:1
-       muxes of the first tag and expiry) are timed only in the last
-       ``lrc_tag_tracker`` run.
-     - See the synthesis notes for that run.
+       muxes of the first tag and expiry) are not timed.
+     - The ``lrc_tag_tracker`` run has not finished (KI-29).
 
 Not covered
 -----------

@@ -95,7 +95,8 @@ line each, collected in `build/measurements.txt`).
 `make coverage` measures 99.4 % of lines and 98.3 % of branches of the RTL and
 hits all 100 cover points of the test plan. `make model` results are in
 `doc/models.rst`, proofs in `doc/formal.rst` and coverage figures in
-`doc/coverage.rst`. `make synth` results are in `doc/synthesis.rst`: every
-unit but `lrc_axi_out` meets 1.876 ns register to register before placement,
-and the read piece generator of `lrc_axi_out` misses it. The known issues are
+`doc/coverage.rst`. `make synth` results are in `doc/synthesis.rst`: nine units
+meet 1.876 ns register to register before placement, the read piece generator
+of `lrc_axi_out` misses it by 359 ps, and the `lrc_tag_tracker` run and so the
+timing of the full design have not finished. The known issues are
 listed in `doc/verification.rst`.
