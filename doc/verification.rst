@@ -588,8 +588,8 @@ failures with their reason, and are listed with the known issues.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults drawn with ``shuf`` by
-``scripts/mutants.py draw``, shared across the eleven units by their size and
+``dv/mutants/mutants.tsv`` holds 34 one-line RTL faults drawn with ``shuf``
+by ``scripts/mutants.py``, shared across the eleven units by their size and
 split evenly between control and data lines. These are deliberate test bugs.
 ``make mutants`` applies each one to a copy of the tree and runs the unit's
 tests there, and every mutant must make a test fail. A build error or a
@@ -597,10 +597,18 @@ wall-clock limit is never counted as a kill, and every unit test has a
 simulation-time watchdog. Surviving mutants are listed in
 ``dv/mutants/waivers.tsv``: mutant 3 is proved equivalent on every run by
 ``scripts/mutant_equiv.py``, and mutants 8 and 17 are waived with their
-reasons. The other 27 are killed. Row 5 left the table when the line it
-named was rewritten, and row 31 was drawn with ``shuf`` in its place by
-``scripts/mutants.py replace``, from the same unit and class. Row 9 follows the write
-deadline add, which moved from ``lrc_tag_write.sv`` into ``lrc_id_order.sv``.
+reasons.
+
+Rows follow their lines when the RTL around them moves. Row 5 left the table
+when the line it named was rewritten, and rows 16 to 19 when the receive
+pipeline was rebuilt, and each was replaced by ``scripts/mutants.py replace``
+with a line of the same unit and class (rows 31 and 33 to 36). Row 4 was
+replaced by row 32 in the same way. Row 9 follows the write deadline add,
+which moved into ``lrc_id_order.sv``. Rows 37 to 40 were added by
+``scripts/mutants.py add`` for logic that the timing work added: the check
+stage of ``lrc_rx_tl``, the decode stage of ``lrc_axi_out``, the transmit
+queue and the tag table storage. Row 37 survived the unit tests at first, and
+``test_data_credit_overflow`` was written to catch it.
 
 Known issues
 ------------
