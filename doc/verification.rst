@@ -596,8 +596,9 @@ tests there, and every mutant must make a test fail. A build error or a
 wall-clock limit is never counted as a kill, and every unit test has a
 simulation-time watchdog. Surviving mutants are listed in
 ``dv/mutants/waivers.tsv``: mutant 3 is proved equivalent on every run by
-``scripts/mutant_equiv.py``, and mutants 8 and 17 are waived with their
-reasons.
+``scripts/mutant_equiv.py``, and mutant 8 is waived with its reason. The
+waiver of mutant 17 left with its row. On the last run 32 of the 34 were
+killed, mutant 3 was proved equivalent and mutant 8 was waived.
 
 Rows follow their lines when the RTL around them moves. Row 5 left the table
 when the line it named was rewritten, and rows 16 to 19 when the receive
@@ -693,7 +694,7 @@ an expected failure at the time of writing, except
        checked.
      - They belong to the physical layer, outside the block.
    * - KI-19
-     - Mutants 8 and 17 are waived and mutant 3 is proved equivalent
+     - Mutant 8 is waived and mutant 3 is proved equivalent
        (``dv/mutants/waivers.tsv``). Mutant 8 has no eqy proof.
      - The eqy run on ``lrc_tag_table`` did not finish within 15 minutes, and no
        reduced-configuration proof was tried.
