@@ -12,22 +12,24 @@ root=$(pwd)
 work="$root/build/syn"
 mkdir -p "$work"
 
+all_sources=$(python3 scripts/filelist.py rtl/lrc.f | tr '\n' ' ')
+
 # A unit reads only the files that its own hierarchy uses, as slang lists
 # them, so that its netlist is reused until one of those changes. The glue
 # reads everything.
 sources_of() {
   if [ "$1" = lrc_top ]; then
-    python3 scripts/filelist.py rtl/lrc.f | tr '\n' ' '
+    echo "$all_sources"
     return
   fi
-  # shellcheck disable=SC2046
-  slang -q --top "$1" -DSYNTHESIS syn/lrc_macros_bb.sv $(python3 scripts/filelist.py rtl/lrc.f) \
+  # shellcheck disable=SC2086
+  slang -q --top "$1" -DSYNTHESIS syn/lrc_macros_bb.sv $all_sources \
     --Mmodule "$work/$1.deps" --depfile-trim >"$work/$1.deps.log" 2>&1 || {
     echo "synth: slang could not list the sources of $1" >&2
     return 1
   }
   # Keep the order of the file list, packages first
-  python3 scripts/filelist.py rtl/lrc.f |
+  tr ' ' '\n' <<<"$all_sources" |
     grep -xF -f <(sed "s|^\([^/]\)|$root/\1|" "$work/$1.deps") | tr '\n' ' '
 }
 
@@ -106,7 +108,7 @@ field() {
 
 # UNITS AND GLUE
 export -f orfs netlist timing synthesize
-export root work limit
+export root work limit all_sources
 export -f sources_of
 export LRC_UNITS="${units[*]}"
 # LRC_SYNTH_ONLY names a subset to bring up to date; the table still covers all
