@@ -232,11 +232,7 @@ module lrc_axi_out
 
   always_ff @(posedge clk) begin
     if (reissue_valid && reissue_ready) begin
-      reissue_tlp            <= '0;
-      reissue_tlp.hdr        <= store[reissue_index].hdr;
-      reissue_tlp.sop        <= 1'b1;
-      reissue_tlp.eop        <= 1'b1;
-      reissue_tlp.data[31:0] <= store[reissue_index].data;
+      reissue_tlp <= parked_tlp(store[reissue_index]);
     end
     if (store_write) begin
       store[store_index].hdr  <= np_tlp.hdr;

@@ -92,12 +92,8 @@ module lrc_axi_out_park
 
   always_ff @(posedge clk) begin
     if (take_valid && !leave) begin
-      park_tlp            <= '0;
-      park_tlp.hdr        <= park_head.hdr;
-      park_tlp.hdr.tag    <= park_wire_tag;
-      park_tlp.sop        <= 1'b1;
-      park_tlp.eop        <= 1'b1;
-      park_tlp.data[31:0] <= park_head.data;
+      park_tlp         <= parked_tlp(park_head);
+      park_tlp.hdr.tag <= park_wire_tag;
     end
   end
 

@@ -118,4 +118,15 @@ package lrc_outbound_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // One-beat TLP of a kept I/O or configuration request
+  function automatic tlp_beat_t parked_tlp(parked_t entry);
+    tlp_beat_t tlp;
+    tlp            = '0;
+    tlp.hdr        = entry.hdr;
+    tlp.sop        = 1'b1;
+    tlp.eop        = 1'b1;
+    tlp.data[31:0] = entry.data;
+    return tlp;
+  endfunction
+
 endpackage
