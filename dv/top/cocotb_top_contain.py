@@ -1,3 +1,4 @@
+import random
 from dataclasses import dataclass
 
 import cocotb
@@ -5,6 +6,7 @@ from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
 from cocotb_top_errors import contain_status, fill, release_containment, trickle_posted_credits
+from env.link_model import LinkConfig
 from env.ltssm import LtssmDelays, signal_bit
 from env.tlp import CFGWR0, ERR_FATAL, IOWR, MSG_ROUTE_RC, decode, msg_tlp
 from model.refmodel import OKAY, SLVERR, WIN_IO, Window
@@ -785,3 +787,289 @@ async def trigger_latency_posted_progress(dut):
     errors = await run.close(detection, None)
     tb.port.return_held_credits()
     finish(tb, errors)
+
+
+# TRIGGERS BEHIND QUEUED ANSWERS
+QUEUED = 40                   # one-beat answers waiting on R ahead of the expiring reads
+QUEUED_ID = 0x20
+HELD_PAST = 100               # RREADY stays low this long after detection
+
+
+class HeldReady:
+    """RREADY of the CPU port held low by the host, with the spans it was held."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.spans = []
+
+    def hold(self):
+        self.tb.cpu.hold("r", True)
+        self.spans.append([edge_cycle(), None])
+
+    def release(self):
+        self.tb.cpu.hold("r", False)
+        self.spans[-1][1] = edge_cycle()
+
+    def held_after(self, cycle):
+        """Cycles with RREADY held low from cycle on, counting one extra edge per span for the pause."""
+        total = 0
+        for start, end in self.spans:
+            end = edge_cycle() if end is None else end
+            if end >= cycle:
+                total += end - max(start, cycle) + 1
+        return total
+
+
+async def queue_answers(tb, count, base):
+    """One-beat reads that the device completes at once, so that their answers wait on a held R."""
+    tb.port.swallowed.clear()
+    for k in range(count):
+        tb.set_device_bytes(tb.outbound.decode(base + 0x40 * k).address, fill(100 + k, 64))
+    reads = [cocotb.start_soon(tb.cpu.read(base + 0x40 * k, 64, axi_id=QUEUED_ID + k)) for k in range(count)]
+    await tb.wait_for(lambda: len(tb.port.swallowed) >= count, 4000, "MRd of the queued reads")
+    sent = len(tb.port.direct_requests)
+    for _, raw in list(tb.port.swallowed[:count]):
+        tb.complete_request(raw, lambda a: tb.device_bytes(a, 1)[0])
+    completions = [raw for _, raw in tb.port.direct_requests[sent:]]
+    await wait_rx_end(tb, completions[-1], 0, 4000)
+    return reads
+
+
+def queued_errors(tb, base, first_cycle):
+    """Queued reads are OKAY with the device's bytes, or SLVERR with all-ones once contained."""
+    errors = []
+    counts = {OKAY: 0, SLVERR: 0}
+    for k in range(QUEUED):
+        answers = [r for r in tb.responses.completed
+                   if r.kind == "read" and r.axi_id == QUEUED_ID + k and r.accept_cycle >= first_cycle]
+        if len(answers) != 1:
+            errors.append(f"queued read ID {QUEUED_ID + k:#x}: {len(answers)} answers")
+            continue
+        answer = answers[0]
+        resp = answer.responses[0] if answer.responses else None
+        if resp == OKAY and answer.data[0] == int.from_bytes(fill(100 + k, 64), "little"):
+            counts[OKAY] += 1
+        elif resp == SLVERR and answer.data[0] == ALL_ONES:
+            counts[SLVERR] += 1
+        else:
+            errors.append(f"queued read ID {QUEUED_ID + k:#x}: resp {resp} with other data")
+    tb.log.info("queued reads: %d OKAY, %d SLVERR", counts[OKAY], counts[SLVERR])
+    return errors
+
+
+def bound_errors(tb, hold, first_cycle):
+    """Every read accepted since first_cycle answered by AR + timeout + 64, not counting held RREADY.
+
+    Each read has an ID of its own, so one answer per read shows that no read
+    was answered twice.
+    """
+    errors = []
+    reads = [r for r in tb.responses.completed if r.kind == "read" and r.accept_cycle >= first_cycle]
+    reads += [r for r in tb.responses.outstanding() if r.kind == "read" and r.accept_cycle >= first_cycle]
+    ids = [r.axi_id for r in reads]
+    for axi_id in sorted({i for i in ids if ids.count(i) > 1}):
+        errors.append(f"ID {axi_id:#x} has {ids.count(axi_id)} reads, so its answers cannot be told apart")
+    release = hold.spans[-1][1]
+    late = []
+    for read in reads:
+        bound = read.accept_cycle + TIMEOUT + ANSWER_MARGIN + hold.held_after(read.accept_cycle)
+        if read.done_cycle is None:
+            errors.append(f"read ID {read.axi_id:#x} accepted at {read.accept_cycle} never answered")
+        elif read.done_cycle > bound:
+            late.append(read)
+        elif len(read.responses) != read.beats:
+            errors.append(f"read ID {read.axi_id:#x}: {len(read.responses)} beats for {read.beats}")
+    for read in late:
+        errors.append(f"read ID {read.axi_id:#x} accepted at {read.accept_cycle} answered at {read.done_cycle}, "
+                      f"after AR + {TIMEOUT} + 64 + {hold.held_after(read.accept_cycle)} held cycles")
+    answered = [r.done_cycle for r in reads if r.done_cycle is not None]
+    if answered and release is not None:
+        tb.log.info("%d reads, last answer %d cycles after R was released", len(reads), max(answered) - release)
+    return errors
+
+
+async def queued_trigger_close(tb, watch, hold, run, detection, cause):
+    await tb.wait_for(lambda: tb.cycle >= detection + HELD_PAST, 2 * TIMEOUT, "end of the held R")
+    rise = watch.rise_after(detection - 100)
+    tb.log.info("R released at %d, detection %d, disable request %s", tb.cycle, detection, rise)
+    hold.release()
+    return await run.close(detection, cause)
+
+
+@cocotb.test()
+async def trigger_latency_storm_queued(dut):
+    """Timeout storm of reads held for NP credit, with 40 answers waiting on a held R ahead of them.
+
+    Detection is the cycle the timeout of the eighth read is due, which is its AR
+    handshake plus the programmed timeout, whatever the state of R. The device
+    advertises exactly as many NP credits as the queued reads use.
+    """
+    advertise = {"P": (127, 2047), "NP": (QUEUED, 2047), "CPL": (0, 0)}
+    tb = Testbench(dut, link_config=LinkConfig(name="device", seed=1, advertise=advertise), ltssm=SLOW_DISABLE)
+    await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
+    tb.port.swallow_requests = True
+    tb.port.hold_credit.add("NP")
+    tb.driver.log_rx_ends = True
+    watch = PortWatch(tb)
+    hold = HeldReady(tb)
+    threshold = await tb.read_reg("LRC_STORM_THRESHOLD")
+    first_cycle = tb.cycle
+
+    hold.hold()
+    base = MEM_WINDOW + 0x8000
+    queued = await queue_answers(tb, QUEUED, base)
+
+    # NP credits are used up, so these stay in the NP queue and are cancelled at their timeout
+    ars = len(tb.monitor.ar_cycles)
+    stuck = [cocotb.start_soon(tb.cpu.read(MEM_WINDOW + 0x200 + 0x40 * k, 64, axi_id=8 + k))
+             for k in range(threshold)]
+    await tb.wait_for(lambda: len(tb.monitor.ar_cycles) >= ars + threshold, 400, "AR of the stuck reads")
+    detection = max(cycle for cycle, _, _ in tb.monitor.ar_cycles[ars:ars + threshold]) + TIMEOUT
+    run = TriggerRun(tb, watch, "storm_queued")
+    await tb.wait_for(lambda: tb.cycle >= detection - 150, TIMEOUT, "shortly before the storm")
+    await run.open()
+    errors = await queued_trigger_close(tb, watch, hold, run, detection, "LRC_CONTAIN_STA_CAUSE_STORM")
+    for read in stuck + queued:
+        await tb.within(read, 2000, "read answered")
+    for k, read in enumerate(stuck):
+        result = read.result()
+        if result.resp != SLVERR or bytes(result.data) != b"\xff" * 64:
+            errors.append(f"stuck read ID {8 + k}: resp {int(result.resp)}, expected SLVERR with all-ones")
+    errors += queued_errors(tb, base, first_cycle)
+    errors += bound_errors(tb, hold, first_cycle)
+    log_timeout_answers(tb, watch, ars, threshold)
+    tb.port.return_held_credits()
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def trigger_latency_quarantine_queued(dut):
+    """Quarantine limit reached by a read whose timeout falls behind 40 answers waiting on a held R.
+
+    Seven reads to a device that never answers time out one by one with R
+    free, 400 cycles apart against a STORM_WINDOW of 200. Then R is held, 40
+    completed reads queue up, and the eighth dead read is accepted behind
+    them. Detection is the cycle its timeout is due, its AR handshake plus the
+    programmed timeout.
+    """
+    tb, watch = await trigger_bring_up(dut)
+    hold = HeldReady(tb)
+    threshold = await tb.read_reg("LRC_STORM_THRESHOLD")
+    await tb.write_reg("LRC_STORM_WINDOW", 200)
+    first_cycle = tb.cycle
+    errors = []
+
+    ars = len(tb.monitor.ar_cycles)
+    dead = []
+    for k in range(threshold - 1):
+        dead.append(cocotb.start_soon(tb.cpu.read(MEM_WINDOW + 0x200 + 0x40 * k, 64, axi_id=8 + k)))
+        await tb.cycles(400)
+    for read in dead:
+        await tb.within(read, TIMEOUT + 2000, "dead read timing out with R free")
+    status = await contain_status(tb)
+    if status & tb.reg("LRC_CONTAIN_STA_ACTIVE"):
+        errors.append(f"contained after {threshold - 1} quarantined tags: {status:#x}")
+
+    hold.hold()
+    base = MEM_WINDOW + 0x8000
+    queued = await queue_answers(tb, QUEUED, base)
+    last_ar = len(tb.monitor.ar_cycles)
+    last = cocotb.start_soon(tb.cpu.read(MEM_WINDOW + 0x200 + 0x40 * (threshold - 1), 64,
+                                         axi_id=8 + threshold - 1))
+    await tb.wait_for(lambda: len(tb.monitor.ar_cycles) > last_ar, 400, "AR of the last dead read")
+    detection = tb.monitor.ar_cycles[last_ar][0] + TIMEOUT
+    run = TriggerRun(tb, watch, "quarantine_queued")
+    await tb.wait_for(lambda: tb.cycle >= detection - 150, TIMEOUT, "shortly before the last timeout")
+    await run.open()
+    errors += await queued_trigger_close(tb, watch, hold, run, detection, "LRC_CONTAIN_STA_CAUSE_STORM")
+    for read in queued + [last]:
+        await tb.within(read, 2000, "read answered")
+    result = last.result()
+    if result.resp != SLVERR or bytes(result.data) != b"\xff" * 64:
+        errors.append(f"last dead read: resp {int(result.resp)}, expected SLVERR with all-ones")
+    errors += queued_errors(tb, base, first_cycle)
+    errors += bound_errors(tb, hold, first_cycle)
+    log_timeout_answers(tb, watch, ars, threshold - 1)
+    finish(tb, errors)
+
+
+# WRITES HELD IN DECODE
+DECODE_SEEDS = (11, 23, 37)
+LONG_BASE = MEM_WINDOW + 0x40000
+
+
+async def write_deadline_aw_in_decode(dut, seed):
+    """A short write stalled on W with two 4 KB bursts accepted behind it, at the smallest timeout.
+
+    The host withholds W from the short write until the disable request rises.
+    One 4 KB burst has 256 beats of 16 bytes and the other 64 full beats. The
+    seed draws the short write's shape, the gap after its AW and the order of
+    the long bursts.
+    """
+    tb = Testbench(dut, seed=seed)
+    rng = random.Random(seed)
+    await tb.bring_up(mps_code=1)
+    await tb.write_reg("LRC_CPL_TIMEOUT", 0)
+    await tb.write_reg("LRC_CFG_DEVICE_CONTROL2", SMALLEST_RANGE << tb.reg("LRC_CFG_DEVCTL2_CTO_VALUE_SHIFT"))
+    watch = PortWatch(tb)
+
+    # W beats of every write queue in the AxiMaster, so that later AWs are not held behind them
+    tb.cpu.master.write_if.w_channel.queue_occupancy_limit = -1
+    short_size = rng.choice((4, 6))
+    short_beats = rng.randint(1, 4)
+    gap = rng.randrange(12)
+    shapes = [(4, 2), (6, 3)]
+    rng.shuffle(shapes)
+    tb.log.info("short write %d beats of %d bytes, gap %d, long bursts %s", short_beats, 1 << short_size, gap,
+                [f"ID {axi_id} size {1 << size}" for size, axi_id in shapes])
+
+    tb.cpu.hold("w", True)
+    aws = len(tb.monitor.aw_log)
+    start = tb.cycle
+    writes = [cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x1000, fill(seed, short_beats << short_size),
+                                             axi_id=1, size=short_size))]
+    await tb.wait_for(lambda: len(tb.monitor.aw_log) > aws, 400, "AW of the short write")
+    await tb.cycles(gap)
+    for index, (size, axi_id) in enumerate(shapes):
+        writes.append(cocotb.start_soon(tb.cpu.write(LONG_BASE + 0x1000 * index, fill(seed + axi_id, 4096),
+                                                     axi_id=axi_id, size=size)))
+    await tb.wait_for(lambda: watch.rise_after(start) is not None, SMALLEST_TIMEOUT + 4000, "link_disable_req")
+    tb.cpu.hold("w", False)
+    for write in writes:
+        await tb.within(write, 4000, "write answered after the disable request")
+
+    errors = []
+    accepted = tb.monitor.aw_log[aws:]
+    tb.log.info("AW at %s, disable request at %d", [(cycle, axi_id) for cycle, axi_id, _ in accepted],
+                watch.rise_after(start))
+    for axi_id in (1, 2, 3):
+        answers = [b for b in watch.b_answers if b.axi_id == axi_id and b.accepted > start]
+        aw = [cycle for cycle, aid, _ in accepted if aid == axi_id]
+        if len(aw) != 1 or len(answers) != 1:
+            errors.append(f"write ID {axi_id}: {len(aw)} AW and {len(answers)} B")
+            continue
+        waited = answers[0].accepted - aw[0]
+        tb.log.info("write ID %d: AW at %d, B after AW + timeout + %d, resp %d", axi_id, aw[0],
+                    waited - SMALLEST_TIMEOUT, answers[0].resp)
+        if waited > SMALLEST_TIMEOUT + ANSWER_MARGIN:
+            errors.append(f"write ID {axi_id} answered {waited} cycles after its AW at {aw[0]}, "
+                          f"bound {SMALLEST_TIMEOUT} + 64")
+    status = await contain_status(tb)
+    if not status & tb.reg("LRC_CONTAIN_STA_CAUSE_DEADLINE"):
+        errors.append(f"CONTAIN_STATUS {status:#x} without CAUSE_DEADLINE")
+    if status & tb.reg("LRC_CONTAIN_STA_ACTIVE"):
+        await release_containment(tb)
+        await tb.link_active(40000)
+    finish(tb, errors)
+
+
+def register(name, body):
+    async def test(dut):
+        await body(dut)
+    test.__name__ = test.__qualname__ = name
+    globals()[name] = cocotb.test(name=name)(test)
+
+
+for decode_seed in DECODE_SEEDS:
+    register(f"write_deadline_aw_in_decode_s{decode_seed}",
+             lambda dut, seed=decode_seed: write_deadline_aw_in_decode(dut, seed))

@@ -285,6 +285,16 @@ class Testbench:
         self.port.send_direct(completion)
         return stamp
 
+    def rx_end(self, raw, since=0):
+        """Edge at which the root port sampled the last beat of a TLP the device sent (log_rx_ends set)."""
+        return next((cycle for cycle, info in self.driver.rx_ends
+                     if cycle >= since and info and info[0] == "tlp" and info[3] == raw), None)
+
+    def complete_request_raw(self, raw, data_of, **options):
+        """As complete_request, returning the completion sent."""
+        self.complete_request(raw, data_of, **options)
+        return self.port.direct_requests[-1][1]
+
     # FINAL CHECKS
     def final_errors(self, require_answers=True):
         errors = [f"link: {e}" for _, e in self.driver.errors]

@@ -2,7 +2,15 @@ import pytest
 
 from top_runner import run_top
 
-KNOWN = {}
+KNOWN = {
+    "trigger_latency_storm_queued": "a read timeout is reported only when the answer planner reaches it, "
+                                    "so answers waiting on a held R delay the storm trigger",
+    "trigger_latency_quarantine_queued": "a read timeout quarantines its tag only when the answer planner "
+                                         "reaches it, so answers waiting on a held R delay the quarantine trigger",
+}
+AW_IN_DECODE = ("an AW waiting in the decode registers behind a stalled burst has no deadline of its own, and the "
+                "drain takes the stalled burst first, so a 4 KB write right behind it gets B after timeout plus 64")
+KNOWN.update({f"write_deadline_aw_in_decode_s{seed}": AW_IN_DECODE for seed in (11, 23, 37)})
 
 TESTS = [
     "contain_split_read_err_fatal",
@@ -18,6 +26,11 @@ TESTS = [
     "trigger_latency_surprise_down",
     "trigger_latency_write_deadline",
     "trigger_latency_posted_progress",
+    "trigger_latency_storm_queued",
+    "trigger_latency_quarantine_queued",
+    "write_deadline_aw_in_decode_s11",
+    "write_deadline_aw_in_decode_s23",
+    "write_deadline_aw_in_decode_s37",
 ]
 
 
