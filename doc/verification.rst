@@ -180,7 +180,14 @@ coverage notes describe.
      - ``cp_strict``
      - DR-12
    * - ``latency_cpl_to_r``
-     - End beat of a one-beat completion to the first RVALID
+     - End beat of the last completion of a read on ``link_rx`` to its first
+       RVALID with RREADY high, for reads of 4, 32, 64, 128 and 256 bytes.
+       Each case has a read on ID 0 and a younger one on ID 1 outstanding.
+       The device completes the older first in half of the cases and the
+       younger first in the other half, and the other read once the first
+       has been answered. A filler read ahead of each pair places its first
+       completion at every DW offset of a ring line, on even and odd lines,
+       counting the DW-packed completion ring from zero at link reset
      - ``cp_latency_cpl``
      - latency target
    * - ``throughput_transmit``, ``throughput_receive``
@@ -411,6 +418,33 @@ coverage notes describe.
        arrive once the link is down
      - none
      - containment target
+   * - ``trigger_latency_storm_queued``,
+       ``trigger_latency_quarantine_queued``
+     - The storm and quarantine triggers as above, with RREADY held low from
+       before 40 one-beat reads are completed by the device until 100 cycles
+       after detection, so that their answers wait ahead of the timed-out
+       reads. For the storm the device advertises 40 NP header credits,
+       which the queued reads use up. For the quarantine limit seven dead
+       reads time out with R free first, and the eighth is accepted behind
+       the queued reads. Detection is the AR handshake of the read whose
+       timeout completes the trigger plus the timeout, whatever the state of
+       R. The figures print as ``contain_storm_queued_*`` and
+       ``contain_quarantine_queued_*``. Every read is answered within its AR
+       plus timeout plus 64 plus the cycles RREADY was held after its AR,
+       with one answer on its own ID. Timed-out reads get SLVERR with
+       all-ones, queued reads the device's bytes or SLVERR with all-ones
+     - none
+     - containment target, answer bound
+   * - ``write_deadline_aw_in_decode_s11`` .. ``_s37``
+     - Timeout from Device Control 2 value 1h (39,975 cycles). A write of
+       one to four beats has its W held by the host until the disable
+       request rises, and two 4 KB writes follow its AW, one of 256 beats of
+       16 bytes and one of 64 full beats. The seed draws the short write, the
+       gap after its AW and the order of the long ones. Every write gets
+       exactly one B within its AW plus timeout plus 64, and CAUSE_DEADLINE
+       is set
+     - none
+     - DR-15, answer bound
    * - ``random_traffic_s11`` .. ``random_traffic_s41``
      - Four CPU and three device threads with random sizes, alignments,
        backpressure on every channel and the link, and MPS, strict mode, IDO,
@@ -477,6 +511,10 @@ Each measurement prints one line ``MEASURE <name> <value> <unit> target
    * - ``cpl_to_r_latency``
      - at most 12 cycles
      - ``latency_cpl_to_r``
+   * - ``cpl_to_r_latency_<size>b_<case>``
+     - at most 12 cycles
+     - ``latency_cpl_to_r``, worst per read size and case (``older_first``,
+       ``younger_first``, and ``alone`` for the read completed second)
    * - ``throughput_transmit``, ``throughput_receive``
      - at least 48 B per cycle
      - ``throughput_transmit``, ``throughput_receive``

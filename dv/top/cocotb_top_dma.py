@@ -1,6 +1,7 @@
 import cocotb
 
 from env.tlp import ASSERT_INTX, DEASSERT_INTX, MSG_ROUTE_LOCAL, decode, msg_tlp
+from model.refmodel import OKAY
 from model.rules import check_completions
 from tb import DEVICE_ID, HOST_BUFFER, MEM_WINDOW, MSI_ADDRESS, Testbench, measure
 
@@ -248,27 +249,133 @@ async def strict_posted_with_reordering_host(dut):
     tb.check()
 
 
+# COMPLETION TO R SWEEP
+SWEEP_SIZES = (4, 32, 64, 128, 256)
+RING_LINE_DW = 16
+OFFSET_CLASSES = 2 * RING_LINE_DW     # DW offset in a line, on even and odd lines
+SWEEP_BASE = MEM_WINDOW + 0x40000
+ACK_SETTLE = 600                      # the device's ACK and UpdateFC for the MRd are back by then
+CPL_TO_R_TARGET = 12
+
+
+class RingPlace:
+    """Completion ring position of the next completion with data.
+
+    The ring is DW-packed in arrival order from zero at every link reset, so
+    each completion moves it by its payload length.
+    """
+
+    def __init__(self):
+        self.position = 0
+
+    def take(self, raw):
+        place = self.position % OFFSET_CLASSES
+        self.position += decode(raw).payload_dw
+        return place
+
+
+async def complete_read(tb, ring, read, mrds, axi_id):
+    """Send the completions of one read and return its latency and the ring class of its first completion."""
+    tb.driver.rx_ends.clear()
+    first_r = len(tb.monitor.first_r_cycles)
+    places = []
+    for raw in mrds:
+        completion = tb.complete_request_raw(raw, lambda a: tb.device_bytes(a, 1)[0])
+        places.append(ring.take(completion))
+    result = await tb.within(read, 4000, f"read on ID {axi_id}")
+    await tb.wait_for(lambda: tb.rx_end(completion) is not None, 100, "completion end on link_rx")
+    first = next(cycle for cycle, rid in tb.monitor.first_r_cycles[first_r:] if rid == axi_id)
+    return first - tb.rx_end(completion), places[0], result
+
+
+def case_mrds(tb, reads):
+    """MRd seen at the device for each read of a case, by AXI ID and in address order."""
+    mrds = {}
+    for _, raw in tb.port.swallowed:
+        address = decode(raw).address
+        for _, axi_address, length, axi_id in reads:
+            start = tb.outbound.decode(axi_address).address
+            if start <= address < start + length:
+                mrds.setdefault(axi_id, []).append(raw)
+    return {axi_id: sorted(raws, key=lambda raw: decode(raw).address) for axi_id, raws in mrds.items()}
+
+
+async def sweep_case(tb, ring, case, size, order, target):
+    """A filler read that moves the ring to target, then two reads of size completed in order."""
+    base = SWEEP_BASE + 0x400 * case
+    offset = (case * size) % 64 if size < 64 else 0
+    tb.set_device_bytes(tb.outbound.decode(base).address, fill(case, 0x400))
+    tb.port.swallowed.clear()
+    reads = []
+
+    # The filler reads DW beats, because a wider beat would read whole beats from the device
+    filler_dw = (target - ring.position) % OFFSET_CLASSES
+    if filler_dw:
+        filler = cocotb.start_soon(tb.cpu.read(base, 4 * filler_dw, axi_id=2, size=2))
+        reads.append((filler, base, 4 * filler_dw, 2))
+    for axi_id in (0, 1):
+        address = base + 0x100 * (axi_id + 1) + offset
+        read = cocotb.start_soon(tb.cpu.read(address, size, axi_id=axi_id, size=min(size, 64).bit_length() - 1))
+        reads.append((read, address, size, axi_id))
+    pieces = 2 * (1 + (size > 128)) + bool(filler_dw)
+    await tb.wait_for(lambda: len(tb.port.swallowed) >= pieces, 4000, "MRd of the case at the device")
+    await tb.cycles(ACK_SETTLE)
+
+    mrds = case_mrds(tb, reads)
+    by_id = {read[3]: read for read in reads}
+    sequence = ([2] if filler_dw else []) + ([0, 1] if order == "older_first" else [1, 0])
+    results = []
+    errors = []
+    for position, axi_id in enumerate(sequence):
+        task, address, length, _ = by_id[axi_id]
+        latency, place, result = await complete_read(tb, ring, task, mrds[axi_id], axi_id)
+        await tb.cycles(40)
+        expected = tb.device_bytes(tb.outbound.decode(address).address, length)
+        if result.resp != OKAY or bytes(result.data) != expected:
+            errors.append(f"{size}-byte read on ID {axi_id}, ring class {place}: resp {int(result.resp)} "
+                          "or data differs")
+        if axi_id != 2:
+            results.append((size, order if position == len(sequence) - 2 else "alone", place, latency))
+    return results, errors
+
+
 @cocotb.test()
 async def latency_cpl_to_r(dut):
-    """End beat of a one-beat completion on link_rx to the first RVALID."""
+    """Last beat of a completion on link_rx to the first RVALID, over sizes, ring offsets and ID orders.
+
+    Every case has one read on ID 0 and a younger one on ID 1 outstanding, and
+    the device completes one of them while R is idle and the other once the
+    first has been answered. A filler read placed ahead of the pair steers the
+    first completion to each DW offset of a ring line, on even and odd lines.
+    """
     tb = Testbench(dut)
     await tb.bring_up()
     tb.port.swallow_requests = True
     tb.driver.log_rx_ends = True
-    latencies = []
-    for index in range(16):
-        read = cocotb.start_soon(tb.cpu.read(MEM_WINDOW + 0x20 * index, 32, axi_id=index % 4))
-        await tb.wait_for(lambda: tb.port.swallowed, 4000, "MRd at the device")
-        raw = tb.port.swallowed.pop()[1]
-        await tb.cycles(600)
-        first_r = len(tb.monitor.first_r_cycles)
-        tb.driver.rx_ends.clear()
-        tb.complete_request(raw, lambda a: a & 0xFF)
-        await tb.within(read, 4000, "CPU read")
-        end = next(cycle for cycle, info in tb.driver.rx_ends
-                   if info and info[0] == "tlp" and decode(info[3]).is_cpl)
-        latencies.append(tb.monitor.first_r_cycles[first_r][0] - end)
-    worst = max(latencies)
-    measure(tb.log, "cpl_to_r_latency", worst, "cycles", "<= 12")
-    assert worst <= 12, f"completion to R latency {latencies}"
+    ring = RingPlace()
+    results = []
+    errors = []
+    case = 0
+    for size in SWEEP_SIZES:
+        for order in ("older_first", "younger_first"):
+            for target in range(OFFSET_CLASSES):
+                more, failed = await sweep_case(tb, ring, case, size, order, target)
+                results += more
+                errors += failed
+                case += 1
+        tb.log.info("%d-byte reads (case, ring class, latency): %s", size, " ".join(
+            f"{kind[0]}{place}:{latency}" for s, kind, place, latency in results if s == size))
+
+    worst = max(latency for *_, latency in results)
+    measure(tb.log, "cpl_to_r_latency", worst, "cycles", f"<= {CPL_TO_R_TARGET}")
+    for size in SWEEP_SIZES:
+        for kind in ("older_first", "younger_first", "alone"):
+            figures = [latency for s, k, _, latency in results if s == size and k == kind]
+            measure(tb.log, f"cpl_to_r_latency_{size}b_{kind}", max(figures), "cycles", f"<= {CPL_TO_R_TARGET}")
+    over = [f"{size} B {kind} ring class {place}: {latency}" for size, kind, place, latency in results
+            if latency > CPL_TO_R_TARGET]
+    if over:
+        errors.append(f"{len(over)} of {len(results)} completions over {CPL_TO_R_TARGET} cycles: "
+                      + ", ".join(over[:12]))
+    assert not errors, "\n".join(errors[:12])
     tb.check()
