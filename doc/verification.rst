@@ -419,20 +419,22 @@ coverage notes describe.
      - none
      - containment target
    * - ``trigger_latency_storm_queued``,
-       ``trigger_latency_quarantine_queued``
-     - The storm and quarantine triggers as above, with RREADY held low from
-       before 40 one-beat reads are completed by the device until 100 cycles
-       after detection, so that their answers wait ahead of the timed-out
-       reads. For the storm the device advertises 40 NP header credits,
-       which the queued reads use up. For the quarantine limit seven dead
-       reads time out with R free first, and the eighth is accepted behind
-       the queued reads. Detection is the AR handshake of the read whose
-       timeout completes the trigger plus the timeout, whatever the state of
-       R. The figures print as ``contain_storm_queued_*`` and
-       ``contain_quarantine_queued_*``. Every read is answered within its AR
-       plus timeout plus 64 plus the cycles RREADY was held after its AR,
-       with one answer on its own ID. Timed-out reads get SLVERR with
-       all-ones, queued reads the device's bytes or SLVERR with all-ones
+       ``trigger_latency_quarantine_queued``, and the same with ``_slow``
+     - The storm and quarantine triggers as above, with 40 one-beat reads
+       accepted ahead of the read whose timeout completes the trigger. The
+       device completes them 200 cycles before detection, and from then
+       until 100 cycles after it RREADY is held low, or high one cycle in 32
+       in the ``_slow`` tests, so that at least 32 answers wait ahead of the
+       timed-out reads at detection. For the storm the device advertises 40
+       NP header credits, which the queued reads use up. For the quarantine
+       limit seven dead reads time out with R free first, and the eighth is
+       accepted after the queued reads. Detection is the AR handshake of the
+       read whose timeout completes the trigger plus the timeout, whatever
+       the state of R. The figures print as ``contain_storm_queued_*`` and
+       the like. Every read is answered within its AR plus timeout plus 64
+       plus the cycles RREADY was low after its AR, with one answer on its
+       own ID. Timed-out reads get SLVERR with all-ones, queued reads the
+       device's bytes or SLVERR with all-ones
      - none
      - containment target, answer bound
    * - ``write_deadline_aw_in_decode_s11`` .. ``_s37``

@@ -1,3 +1,4 @@
+import bisect
 import random
 from dataclasses import dataclass
 
@@ -792,53 +793,65 @@ async def trigger_latency_posted_progress(dut):
 # TRIGGERS BEHIND QUEUED ANSWERS
 QUEUED = 40                   # one-beat answers waiting on R ahead of the expiring reads
 QUEUED_ID = 0x20
-HELD_PAST = 100               # RREADY stays low this long after detection
+QUEUED_BASE = MEM_WINDOW + 0x8000
+QUEUE_LEAD = 200              # the queued reads are completed and R slowed this long before detection
+HELD_PAST = 100               # R stays slow this long after detection
+SLOW_PERIOD = 32              # RREADY high one cycle in this many when slow
 
 
-class HeldReady:
-    """RREADY of the CPU port held low by the host, with the spans it was held."""
+class HostReady:
+    """RREADY of the CPU port with every edge at which it was low."""
 
     def __init__(self, tb):
         self.tb = tb
-        self.spans = []
+        self.control = ReadyControl(tb, SLOW_PERIOD)
+        self.low = []
+        self.released = None
+        cocotb.start_soon(self._sample())
 
-    def hold(self):
-        self.tb.cpu.hold("r", True)
-        self.spans.append([edge_cycle(), None])
+    async def _sample(self):
+        while True:
+            await RisingEdge(self.tb.dut.clk)
+            if not signal_bit(self.tb.dut.s_axi_rready, default=0):
+                self.low.append(edge_cycle())
+
+    def slow(self, mode):
+        self.control.mode = mode
 
     def release(self):
-        self.tb.cpu.hold("r", False)
-        self.spans[-1][1] = edge_cycle()
+        self.control.mode = "open"
+        self.released = edge_cycle()
 
     def held_after(self, cycle):
-        """Cycles with RREADY held low from cycle on, counting one extra edge per span for the pause."""
-        total = 0
-        for start, end in self.spans:
-            end = edge_cycle() if end is None else end
-            if end >= cycle:
-                total += end - max(start, cycle) + 1
-        return total
+        return len(self.low) - bisect.bisect_left(self.low, cycle)
 
 
-async def queue_answers(tb, count, base):
-    """One-beat reads that the device completes at once, so that their answers wait on a held R."""
+async def issue_queued(tb):
+    """One-beat reads on IDs of their own whose MRds the device keeps for now."""
     tb.port.swallowed.clear()
-    for k in range(count):
-        tb.set_device_bytes(tb.outbound.decode(base + 0x40 * k).address, fill(100 + k, 64))
-    reads = [cocotb.start_soon(tb.cpu.read(base + 0x40 * k, 64, axi_id=QUEUED_ID + k)) for k in range(count)]
-    await tb.wait_for(lambda: len(tb.port.swallowed) >= count, 4000, "MRd of the queued reads")
-    sent = len(tb.port.direct_requests)
-    for _, raw in list(tb.port.swallowed[:count]):
-        tb.complete_request(raw, lambda a: tb.device_bytes(a, 1)[0])
-    completions = [raw for _, raw in tb.port.direct_requests[sent:]]
-    await wait_rx_end(tb, completions[-1], 0, 4000)
-    return reads
+    for k in range(QUEUED):
+        tb.set_device_bytes(tb.outbound.decode(QUEUED_BASE + 0x40 * k).address, fill(100 + k, 64))
+    reads = [cocotb.start_soon(tb.cpu.read(QUEUED_BASE + 0x40 * k, 64, axi_id=QUEUED_ID + k)) for k in range(QUEUED)]
+    await tb.wait_for(lambda: len(tb.port.swallowed) >= QUEUED, 4000, "MRd of the queued reads")
+    return reads, [raw for _, raw in tb.port.swallowed[:QUEUED]]
 
 
-def queued_errors(tb, base, first_cycle):
+async def complete_queued(tb, ready, mode, mrds, detection):
+    """Slow R down and complete the queued reads, so that their answers wait ahead of the expiring reads."""
+    await tb.wait_for(lambda: tb.cycle >= detection - QUEUE_LEAD, 2 * TIMEOUT, "time to queue the answers")
+    ready.slow(mode)
+    completions = [tb.complete_request_raw(raw, lambda a: tb.device_bytes(a, 1)[0]) for raw in mrds]
+    end = await wait_rx_end(tb, completions[-1], 0, 1000)
+    answered = sum(1 for r in tb.responses.completed if r.kind == "read" and r.axi_id >= QUEUED_ID
+                   and r.axi_id < QUEUED_ID + QUEUED)
+    tb.log.info("queued completions ended at %d, %d answers had left by then", end, answered)
+
+
+def queued_errors(tb, first_cycle, detection):
     """Queued reads are OKAY with the device's bytes, or SLVERR with all-ones once contained."""
     errors = []
     counts = {OKAY: 0, SLVERR: 0}
+    waiting = 0
     for k in range(QUEUED):
         answers = [r for r in tb.responses.completed
                    if r.kind == "read" and r.axi_id == QUEUED_ID + k and r.accept_cycle >= first_cycle]
@@ -846,6 +859,7 @@ def queued_errors(tb, base, first_cycle):
             errors.append(f"queued read ID {QUEUED_ID + k:#x}: {len(answers)} answers")
             continue
         answer = answers[0]
+        waiting += answer.done_cycle > detection
         resp = answer.responses[0] if answer.responses else None
         if resp == OKAY and answer.data[0] == int.from_bytes(fill(100 + k, 64), "little"):
             counts[OKAY] += 1
@@ -853,12 +867,15 @@ def queued_errors(tb, base, first_cycle):
             counts[SLVERR] += 1
         else:
             errors.append(f"queued read ID {QUEUED_ID + k:#x}: resp {resp} with other data")
-    tb.log.info("queued reads: %d OKAY, %d SLVERR", counts[OKAY], counts[SLVERR])
+    tb.log.info("queued reads: %d OKAY, %d SLVERR, %d still waiting at detection", counts[OKAY], counts[SLVERR],
+                waiting)
+    if waiting < 32:
+        errors.append(f"only {waiting} queued answers were waiting at detection, so the stimulus missed the case")
     return errors
 
 
-def bound_errors(tb, hold, first_cycle):
-    """Every read accepted since first_cycle answered by AR + timeout + 64, not counting held RREADY.
+def bound_errors(tb, ready, first_cycle):
+    """Every read accepted since first_cycle answered by AR + timeout + 64, not counting low RREADY.
 
     Each read has an ID of its own, so one answer per read shows that no read
     was answered twice.
@@ -869,36 +886,41 @@ def bound_errors(tb, hold, first_cycle):
     ids = [r.axi_id for r in reads]
     for axi_id in sorted({i for i in ids if ids.count(i) > 1}):
         errors.append(f"ID {axi_id:#x} has {ids.count(axi_id)} reads, so its answers cannot be told apart")
-    release = hold.spans[-1][1]
-    late = []
     for read in reads:
-        bound = read.accept_cycle + TIMEOUT + ANSWER_MARGIN + hold.held_after(read.accept_cycle)
+        held = ready.held_after(read.accept_cycle)
         if read.done_cycle is None:
             errors.append(f"read ID {read.axi_id:#x} accepted at {read.accept_cycle} never answered")
-        elif read.done_cycle > bound:
-            late.append(read)
+        elif read.done_cycle > read.accept_cycle + TIMEOUT + ANSWER_MARGIN + held:
+            errors.append(f"read ID {read.axi_id:#x} accepted at {read.accept_cycle} answered at "
+                          f"{read.done_cycle}, after AR + {TIMEOUT} + 64 + {held} cycles of low RREADY")
         elif len(read.responses) != read.beats:
             errors.append(f"read ID {read.axi_id:#x}: {len(read.responses)} beats for {read.beats}")
-    for read in late:
-        errors.append(f"read ID {read.axi_id:#x} accepted at {read.accept_cycle} answered at {read.done_cycle}, "
-                      f"after AR + {TIMEOUT} + 64 + {hold.held_after(read.accept_cycle)} held cycles")
     answered = [r.done_cycle for r in reads if r.done_cycle is not None]
-    if answered and release is not None:
-        tb.log.info("%d reads, last answer %d cycles after R was released", len(reads), max(answered) - release)
+    if answered and ready.released is not None:
+        tb.log.info("%d reads, last answer %d cycles after R was released", len(reads),
+                    max(answered) - ready.released)
     return errors
 
 
-async def queued_trigger_close(tb, watch, hold, run, detection, cause):
-    await tb.wait_for(lambda: tb.cycle >= detection + HELD_PAST, 2 * TIMEOUT, "end of the held R")
-    rise = watch.rise_after(detection - 100)
-    tb.log.info("R released at %d, detection %d, disable request %s", tb.cycle, detection, rise)
-    hold.release()
+async def queued_trigger_close(tb, watch, ready, run, detection, cause):
+    await tb.wait_for(lambda: tb.cycle >= detection + HELD_PAST, 2 * TIMEOUT, "end of the slow R")
+    tb.log.info("R released at %d, detection %d, disable request %s", tb.cycle, detection,
+                watch.rise_after(detection - 100))
+    ready.release()
     return await run.close(detection, cause)
 
 
-@cocotb.test()
-async def trigger_latency_storm_queued(dut):
-    """Timeout storm of reads held for NP credit, with 40 answers waiting on a held R ahead of them.
+def timed_out_errors(name, reads):
+    errors = []
+    for axi_id, read in reads:
+        result = read.result()
+        if result.resp != SLVERR or bytes(result.data) != b"\xff" * 64:
+            errors.append(f"{name} read ID {axi_id}: resp {int(result.resp)}, expected SLVERR with all-ones")
+    return errors
+
+
+async def storm_queued(dut, mode, name):
+    """Timeout storm of reads held for NP credit, with 40 answers waiting on a slow R ahead of them.
 
     Detection is the cycle the timeout of the eighth read is due, which is its AR
     handshake plus the programmed timeout, whatever the state of R. The device
@@ -911,13 +933,10 @@ async def trigger_latency_storm_queued(dut):
     tb.port.hold_credit.add("NP")
     tb.driver.log_rx_ends = True
     watch = PortWatch(tb)
-    hold = HeldReady(tb)
+    ready = HostReady(tb)
     threshold = await tb.read_reg("LRC_STORM_THRESHOLD")
     first_cycle = tb.cycle
-
-    hold.hold()
-    base = MEM_WINDOW + 0x8000
-    queued = await queue_answers(tb, QUEUED, base)
+    queued, mrds = await issue_queued(tb)
 
     # NP credits are used up, so these stay in the NP queue and are cancelled at their timeout
     ars = len(tb.monitor.ar_cycles)
@@ -925,35 +944,32 @@ async def trigger_latency_storm_queued(dut):
              for k in range(threshold)]
     await tb.wait_for(lambda: len(tb.monitor.ar_cycles) >= ars + threshold, 400, "AR of the stuck reads")
     detection = max(cycle for cycle, _, _ in tb.monitor.ar_cycles[ars:ars + threshold]) + TIMEOUT
-    run = TriggerRun(tb, watch, "storm_queued")
+    await complete_queued(tb, ready, mode, mrds, detection)
+    run = TriggerRun(tb, watch, name)
     await tb.wait_for(lambda: tb.cycle >= detection - 150, TIMEOUT, "shortly before the storm")
     await run.open()
-    errors = await queued_trigger_close(tb, watch, hold, run, detection, "LRC_CONTAIN_STA_CAUSE_STORM")
+    errors = await queued_trigger_close(tb, watch, ready, run, detection, "LRC_CONTAIN_STA_CAUSE_STORM")
     for read in stuck + queued:
         await tb.within(read, 2000, "read answered")
-    for k, read in enumerate(stuck):
-        result = read.result()
-        if result.resp != SLVERR or bytes(result.data) != b"\xff" * 64:
-            errors.append(f"stuck read ID {8 + k}: resp {int(result.resp)}, expected SLVERR with all-ones")
-    errors += queued_errors(tb, base, first_cycle)
-    errors += bound_errors(tb, hold, first_cycle)
+    errors += timed_out_errors("stuck", [(8 + k, read) for k, read in enumerate(stuck)])
+    errors += queued_errors(tb, first_cycle, detection)
+    errors += bound_errors(tb, ready, first_cycle)
     log_timeout_answers(tb, watch, ars, threshold)
     tb.port.return_held_credits()
     finish(tb, errors)
 
 
-@cocotb.test()
-async def trigger_latency_quarantine_queued(dut):
-    """Quarantine limit reached by a read whose timeout falls behind 40 answers waiting on a held R.
+async def quarantine_queued(dut, mode, name):
+    """Quarantine limit reached by a read whose timeout falls behind 40 answers waiting on a slow R.
 
     Seven reads to a device that never answers time out one by one with R
-    free, 400 cycles apart against a STORM_WINDOW of 200. Then R is held, 40
-    completed reads queue up, and the eighth dead read is accepted behind
-    them. Detection is the cycle its timeout is due, its AR handshake plus the
-    programmed timeout.
+    free, 400 cycles apart against a STORM_WINDOW of 200. Then 40 reads and
+    the eighth dead read are accepted, and the 40 are completed while R is
+    slow. Detection is the cycle the eighth read's timeout is due, its AR
+    handshake plus the programmed timeout.
     """
     tb, watch = await trigger_bring_up(dut)
-    hold = HeldReady(tb)
+    ready = HostReady(tb)
     threshold = await tb.read_reg("LRC_STORM_THRESHOLD")
     await tb.write_reg("LRC_STORM_WINDOW", 200)
     first_cycle = tb.cycle
@@ -970,25 +986,22 @@ async def trigger_latency_quarantine_queued(dut):
     if status & tb.reg("LRC_CONTAIN_STA_ACTIVE"):
         errors.append(f"contained after {threshold - 1} quarantined tags: {status:#x}")
 
-    hold.hold()
-    base = MEM_WINDOW + 0x8000
-    queued = await queue_answers(tb, QUEUED, base)
+    queued, mrds = await issue_queued(tb)
     last_ar = len(tb.monitor.ar_cycles)
-    last = cocotb.start_soon(tb.cpu.read(MEM_WINDOW + 0x200 + 0x40 * (threshold - 1), 64,
-                                         axi_id=8 + threshold - 1))
+    last_id = 8 + threshold - 1
+    last = cocotb.start_soon(tb.cpu.read(MEM_WINDOW + 0x200 + 0x40 * (threshold - 1), 64, axi_id=last_id))
     await tb.wait_for(lambda: len(tb.monitor.ar_cycles) > last_ar, 400, "AR of the last dead read")
     detection = tb.monitor.ar_cycles[last_ar][0] + TIMEOUT
-    run = TriggerRun(tb, watch, "quarantine_queued")
+    await complete_queued(tb, ready, mode, mrds, detection)
+    run = TriggerRun(tb, watch, name)
     await tb.wait_for(lambda: tb.cycle >= detection - 150, TIMEOUT, "shortly before the last timeout")
     await run.open()
-    errors += await queued_trigger_close(tb, watch, hold, run, detection, "LRC_CONTAIN_STA_CAUSE_STORM")
+    errors += await queued_trigger_close(tb, watch, ready, run, detection, "LRC_CONTAIN_STA_CAUSE_STORM")
     for read in queued + [last]:
         await tb.within(read, 2000, "read answered")
-    result = last.result()
-    if result.resp != SLVERR or bytes(result.data) != b"\xff" * 64:
-        errors.append(f"last dead read: resp {int(result.resp)}, expected SLVERR with all-ones")
-    errors += queued_errors(tb, base, first_cycle)
-    errors += bound_errors(tb, hold, first_cycle)
+    errors += timed_out_errors("last dead", [(last_id, last)])
+    errors += queued_errors(tb, first_cycle, detection)
+    errors += bound_errors(tb, ready, first_cycle)
     log_timeout_answers(tb, watch, ars, threshold - 1)
     finish(tb, errors)
 
@@ -1073,3 +1086,8 @@ def register(name, body):
 for decode_seed in DECODE_SEEDS:
     register(f"write_deadline_aw_in_decode_s{decode_seed}",
              lambda dut, seed=decode_seed: write_deadline_aw_in_decode(dut, seed))
+register("trigger_latency_storm_queued", lambda dut: storm_queued(dut, "hold", "storm_queued"))
+register("trigger_latency_storm_queued_slow", lambda dut: storm_queued(dut, "throttle", "storm_queued_slow"))
+register("trigger_latency_quarantine_queued", lambda dut: quarantine_queued(dut, "hold", "quarantine_queued"))
+register("trigger_latency_quarantine_queued_slow",
+         lambda dut: quarantine_queued(dut, "throttle", "quarantine_queued_slow"))

@@ -7,6 +7,11 @@ KNOWN = {
                                     "so answers waiting on a held R delay the storm trigger",
     "trigger_latency_quarantine_queued": "a read timeout quarantines its tag only when the answer planner "
                                          "reaches it, so answers waiting on a held R delay the quarantine trigger",
+    "trigger_latency_storm_queued_slow": "a read timeout is reported only when the answer planner reaches it, "
+                                         "so answers waiting on a slow R delay the storm trigger",
+    "trigger_latency_quarantine_queued_slow": "a read timeout quarantines its tag only when the answer planner "
+                                              "reaches it, so answers waiting on a slow R delay the quarantine "
+                                              "trigger",
 }
 AW_IN_DECODE = ("an AW waiting in the decode registers behind a stalled burst has no deadline of its own, and the "
                 "drain takes the stalled burst first, so a 4 KB write right behind it gets B after timeout plus 64")
@@ -28,6 +33,8 @@ TESTS = [
     "trigger_latency_posted_progress",
     "trigger_latency_storm_queued",
     "trigger_latency_quarantine_queued",
+    "trigger_latency_storm_queued_slow",
+    "trigger_latency_quarantine_queued_slow",
     "write_deadline_aw_in_decode_s11",
     "write_deadline_aw_in_decode_s23",
     "write_deadline_aw_in_decode_s37",
