@@ -54,7 +54,7 @@ widths never shrink, so posted numbers stay 12 bits and tags 10 bits.
      - stands in for the frame stage (one TLP at a time, nullified TLPs), the
        stream buffer and ring (fill in steps of up to 7 DWs), the packer and
        its descriptor queue, free ACK and NAK numbers, free timer limits,
-       drain and link reset
+       free drain, link reset within drain
    * - ``lrc_dl_tx_replay``
      - 2048 index entries, index RAM cut out
      - TLPs that take no ring space, free ACK and NAK numbers, drain and link
@@ -69,7 +69,9 @@ all on a shared machine with a load average of about 35 on 8 cores. Times are
 wall times and shrink by a factor of two to three on an idle machine.
 Unbounded means proved for every reachable state, by k-induction or PDR. A
 bounded check covers every input sequence of the stated number of steps from
-reset, and step 0 is the reset cycle.
+reset, and step 0 is the reset cycle. The time marked "alone" is from running
+``lrc_dl_tx_replay.sby`` by itself with ``sby`` at a load average of about 14,
+after drain was made free in its harness.
 
 .. list-table::
    :header-rows: 1
@@ -133,7 +135,8 @@ reset, and step 0 is the reset cycle.
      - NEXT_TRANSMIT_SEQ counts good TLPs modulo 4096 and holds while a TLP
        is in the frame stage. At most 3 TLPs are unacknowledged. ACKD_SEQ
        moves only on an ACK or NAK for an unacknowledged number, and once
-       its purge is done the free position is exactly the end of that TLP.
+       its purge is done the free position is exactly the end of that TLP,
+       also in and after a drain that ends without a link reset.
        A purge reads the index entry written by the TLP it names. Any other
        number is reported as ``ERR_DL_PROTOCOL`` in the next cycle and
        changes nothing. A replay starts at the oldest unacknowledged TLP and
@@ -145,7 +148,7 @@ reset, and step 0 is the reset cycle.
        a TLP, and on a rollover from 3 to 0 ``retrain_request`` and
        ``ERR_REPLAY_ROLLOVER`` pulse in the next cycle.
      - unbounded, 1-induction
-     - 279 s
+     - 104 s (alone)
    * - ``lrc_dl_tx_replay``
      - With 2048 index entries, never more than 2047 TLPs are
        unacknowledged, counted by a free 12-bit counter in the harness, and
@@ -176,11 +179,12 @@ of 4 to 7 ring DWs (up to 8 records) the induction step gave no answer within
 to 11 ring DWs and at most 4 records. The Verilator run of the harness uses 4
 to 7 DWs.
 
-A drain that is not yet followed by its link reset drops an index lookup in
-flight, so a purge can be lost and the free position stays behind ACKD_SEQ.
-The harness compares the free position only while drain is low, which is
-enough because ``lrc_err`` ends every drain with a link reset that clears the
-sequence numbers and the ring.
+Drain is free in this harness. It rises at any time and ends either with a
+one-cycle link reset or without one, and the free position and the last
+finished purge are compared in every cycle, during drain too. A drain that
+cuts off a TLP in the frame stage is the one exception. It ends only with a
+link reset, because the unit leaves the partly appended chunks of that TLP
+in the ring (see the unit document).
 
 The proof of the 2047 limit instantiates the unit with the product's 2048
 index entries and cuts the index RAM out with ``cutpoint``, so its data is
@@ -209,9 +213,10 @@ checks to 8 steps that such a tag is quarantined and counted, and that
 Left out
 --------
 
-- Drain and ``link_reset`` are free in the harnesses of ``lrc_tag_table`` and
-  ``lrc_dl_tx_replay``, shaped as ``lrc_err`` drives them (drain rises at any
-  time and ends only with a one-cycle link reset). ``lrc_ring`` has no drain
+- Drain and ``link_reset`` are free in the harness of ``lrc_tag_table``,
+  shaped as ``lrc_err`` drives them (drain rises at any time and ends only
+  with a one-cycle link reset). In the ``lrc_dl_tx_replay`` harness drain may
+  also end without a link reset, unless it cut off a TLP in the frame stage. ``lrc_ring`` has no drain
   input, and its ``flush`` is ``drain.link_reset`` at every instance and is
   free in its harness. Drain and link reset are held low in the harness of
   ``lrc_order``, and ``lrc_fifo`` has only ``flush``.

@@ -332,6 +332,13 @@ Beats already in the pipeline still leave under ``link_tx_ready``. DLLPs keep
 flowing. ``replay_empty`` is high during drain, because the replay buffer is
 discarded.
 
+ACKs and NAKs received during drain are ignored. A purge already accepted
+still completes, whether it is pending or its index read is in flight, so a
+drain that ends without a link reset leaves the free position at the end of
+the TLP named by ACKD_SEQ. A TLP cut off in the frame stage leaves the chunks
+already appended in the ring without an index entry, so a drain that cut off a
+TLP must end with a link reset before new TLPs are sent.
+
 ``drain.link_reset`` also clears the sequence numbers, the ring pointers, the
 purge and timer state, REPLAY_NUM, the pending ACK or NAK and the output queue.
 Index entries are not cleared, because an entry is read only for a sequence
@@ -384,6 +391,8 @@ progress and the output queue has room.
      - InitFC1 and InitFC2 sets with their values, ACK and NAK with latest-wins, UpdateFC on change and by period
    * - ``test_drain_and_link_reset``
      - drain in mid-traffic, link reset, sequence numbers from 0 again
+   * - ``test_drain_without_link_reset``
+     - drain raised while the index read of an ACK purge is in flight and dropped without a link reset, then a full ring of 256-byte writes with the sequence numbers going on
    * - ``test_protocol_error``
      - an ACK for a number never sent
    * - ``test_random_traffic``

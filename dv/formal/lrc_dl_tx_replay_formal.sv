@@ -98,10 +98,14 @@ module lrc_dl_tx_replay_formal
   // ===========================================================================
   // DRAIN, LINK STATE AND SETTINGS
   // ===========================================================================
-  // Drain ends only through a one-cycle link reset, as lrc_err sequences it.
+  // Drain rises at any time and ends with or without a one-cycle link reset.
+  // It ends without one only when no TLP was cut off in the frame stage,
+  // because such a TLP leaves its partly appended chunks in the ring.
   logic                             drain_level;
   logic                             link_reset;
   logic                             kill;
+  logic                             cut;  // a drain cut off a TLP in the frame stage
+  logic                             frame_open;
 
   assign link_reset = drain_level && choice[1];
   assign kill       = drain_level;
@@ -113,6 +117,16 @@ module lrc_dl_tx_replay_formal
       drain_level <= choice[2];
     end else if (!drain_level) begin
       drain_level <= &choice[8:3];  // rare in simulation
+    end else if (!cut && !frame_open && choice[48] && choice[49]) begin
+      drain_level <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      cut <= 1'b0;
+    end else if (kill && frame_open) begin
+      cut <= 1'b1;
     end
   end
 
@@ -160,7 +174,6 @@ module lrc_dl_tx_replay_formal
   // One TLP at a time takes the next number at its first beat and ends with
   // its index write. A single-beat TLP starts and ends in one cycle. The ring
   // position moves over the whole TLP when it starts.
-  logic       frame_open;
   seq_t       frame_seq;
   pos_t       frame_end;
   logic       frame_bad;
@@ -543,8 +556,8 @@ module lrc_dl_tx_replay_formal
   assign holds.outstanding_match = u_replay.outstanding == unacked;
   // A drain drops a purge in flight. It ends only with a link reset, which
   // clears the ring, so the purge state is not compared while it is high.
-  assign holds.free_match = kill || !purge_settled || u_replay.free_pos == expect_free;
-  assign holds.free_behind = kill || pos_t'(expect_free - u_replay.free_pos) <=
+  assign holds.free_match = !purge_settled || u_replay.free_pos == expect_free;
+  assign holds.free_behind = pos_t'(expect_free - u_replay.free_pos) <=
       pos_t'(write_pos - u_replay.free_pos);
   assign holds.purge_entry = !(u_replay.lookup[1].valid && !u_replay.lookup[1].walk) ||
       (u_replay.index_rdata == {1'b0, live_end[INDEX_BITS'(u_replay.lookup[1].seq)]} &&
@@ -658,6 +671,7 @@ module lrc_dl_tx_replay_formal
     logic read_pipeline;
     logic walker_state;
     logic mode_match;
+    logic cut_drain;
   } invariants_t;
 
   invariants_t keeps;
@@ -675,7 +689,7 @@ module lrc_dl_tx_replay_formal
       logic        closed;
       index  = first_record + record_ptr_t'(offset);
       entry  = records[index[RECORD_BITS-1:0]];
-      closed = !kill && !(frame_open && index == record_ptr_t'(write_record - 1'b1));
+      closed = !((frame_open || cut) && index == record_ptr_t'(write_record - 1'b1));
       if (record_ptr_t'(offset) < window) begin
         if (!entry.dead) begin
           live_after = live_after + 1'b1;
@@ -779,7 +793,7 @@ module lrc_dl_tx_replay_formal
       expect_ackd
   )) && (u_replay.purge_pending || !purge_lookup[0] || u_replay.lookup[0].seq == expect_ackd) &&
       (u_replay.purge_pending || purge_lookup[0] || !purge_lookup[1] || u_replay.lookup[1].seq ==
-       expect_ackd) && (kill || !purge_settled || u_replay.purged_seq == expect_ackd));
+       expect_ackd) && (!purge_settled || u_replay.purged_seq == expect_ackd));
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_purged
     logic [INDEX_BITS-1:0] offset;
@@ -793,14 +807,14 @@ module lrc_dl_tx_replay_formal
   end
 
   // The last finished TLP was nullified, so its entry is dead. A TLP cut off
-  // by a drain wrote no entry, and the link reset that ends the drain
+  // by a drain wrote no entry, and the link reset that then ends the drain
   // clears the ring.
   logic    closed_present;
   record_t closed_entry;
 
   assign closed_present = window > record_ptr_t'(frame_open);
   assign closed_entry = records[RECORD_BITS'(write_record-1'b1-record_ptr_t'(frame_open))];
-  assign keeps.dead_cell = kill || !closed_present || !closed_entry.dead ||
+  assign keeps.dead_cell = cut || !closed_present || !closed_entry.dead ||
       (cells[INDEX_BITS'(next_seq)][POS_BITS] &&
        cell_check[INDEX_BITS'(next_seq)] == cells[INDEX_BITS'(next_seq)][ENTRY_BITS+:8]);
 
@@ -824,6 +838,7 @@ module lrc_dl_tx_replay_formal
           u_replay.lookup[1].start == lookup_entry[1].start &&
           u_replay.lookup[1].length == 11'(lookup_entry[1].length) + 11'd1)) &&
       4'(desc_count) + 4'(u_replay.walk_in_flight) <= 4'(DESC_DEPTH);
+  assign keeps.cut_drain = !cut || kill;
   assign keeps.mode_match = replay_mode == (u_replay.mode == MODE_REPLAY) &&
       (u_replay.mode != MODE_REPLAY || !frame_open);
 
@@ -842,7 +857,7 @@ module lrc_dl_tx_replay_formal
   assert property (@(posedge clk) disable iff (!rst_n) frame_open |-> frame_seq == next_seq);
   assert property (@(posedge clk) disable iff (!rst_n) u_replay.outstanding == unacked);
   assert property (@(posedge clk) disable iff (!rst_n) unacked <= seq_t'(ENTRIES - 1));
-  assert property (@(posedge clk) disable iff (!rst_n) purge_settled && !kill |-> u_replay.free_pos == expect_free);
+  assert property (@(posedge clk) disable iff (!rst_n) purge_settled |-> u_replay.free_pos == expect_free);
   assert property (@(posedge clk) disable iff (!rst_n)
       acknak.valid && !kill && !ack_in_range |=> err.set[ERR_DL_PROTOCOL]);
   assert property (@(posedge clk) disable iff (!rst_n)

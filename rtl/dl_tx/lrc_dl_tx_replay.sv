@@ -229,13 +229,19 @@ module lrc_dl_tx_replay
       .ecc          (index_ecc)
   );
 
+  // A drain drops walker lookups but lets a purge lookup finish, because the
+  // drain may end without a link reset and ACKD_SEQ has already moved.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup <= '0;
-    end else if (kill) begin
+    end else if (drain.link_reset) begin
       lookup <= '0;
     end else begin
       lookup <= {lookup[0], lookup_issue};
+      if (kill) begin
+        lookup[1].valid <= lookup[0].valid && !lookup[0].walk;
+        lookup[0].valid <= 1'b0;
+      end
     end
   end
 

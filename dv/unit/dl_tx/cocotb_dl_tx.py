@@ -535,6 +535,37 @@ async def test_drain_and_link_reset(dut):
     assert bench.receiver.model_seq == 60
 
 
+@cocotb.test(timeout_time=30, timeout_unit="us")
+async def test_drain_without_link_reset(dut):
+    """A drain that ends without a link reset keeps the purge of an ACK in flight."""
+    bench = await setup(dut, seed=29)
+    rng = random.Random(29)
+    capacity = RING_DWS // 69
+    bench.acks_enabled = False
+    bench.add([make_tlp(rng, "mwr64", length=64) for _ in range(capacity)])
+    await bench.run_until(lambda: bench.receiver.fresh_index == capacity, 5000, "ring filled")
+    await bench.run(20)
+
+    # ACK everything and raise drain while its index lookup is in flight
+    bench.acks.append((bench.cycle, 0, bench.receiver.last_good))
+    await bench.run(2)
+    assert int(dut.u_dut.u_replay.lookup.value) != 0, "no purge lookup in flight"
+    dut.drain.value = 1
+    await bench.run(20)
+    dut.drain.value = 0
+    await bench.run(10)
+
+    # sequence numbers go on, and the whole ring is free again
+    bench.add([make_tlp(rng, "mwr64", length=64) for _ in range(capacity + 20)])
+    await bench.run_until(lambda: bench.receiver.fresh_index >= 2 * capacity, 5000,
+                          "ring filled after the drain")
+    await bench.run(300)
+    assert bench.receiver.fresh_index == 2 * capacity, \
+        f"{bench.receiver.fresh_index - capacity} TLPs sent after the drain, ring holds {capacity}"
+    bench.acks_enabled = True
+    await bench.finish()
+
+
 @cocotb.test(timeout_time=20, timeout_unit="us")
 async def test_protocol_error(dut):
     """An ACK for a sequence number never sent is reported and ignored."""
