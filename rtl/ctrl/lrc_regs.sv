@@ -37,6 +37,7 @@ module lrc_regs
   localparam int unsigned ADDRESS_BITS = 16;
   localparam logic [31:0] ID_VALUE = 32'h4C52_0100;
   localparam logic [7:0] CRS_RETRY_RESET = 8'd8;
+  localparam logic [31:0] CPL_TIMEOUT_MIN = 32'd104;  // cycles, nonzero values below it are raised
 
   // bridge register offsets
   localparam logic [15:0] CFG_LIMIT = 16'h1000;
@@ -142,6 +143,11 @@ module lrc_regs
   logic [ 15:0] updatefc_period;
   logic [63:12] msi_base;
   logic [63:12] msi_limit;
+  logic [ 31:0] cpl_timeout_write;
+
+  // A 4 KB request could not meet its answer bound below the floor
+  assign cpl_timeout_write = (write_data != '0 && write_data < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN
+      : write_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,7 +161,7 @@ module lrc_regs
       msi_limit       <= '0;
     end else begin
       if (writes(OFS_CONTROL)) control <= write_data[1:0];
-      if (writes(OFS_CPL_TIMEOUT)) cpl_timeout <= write_data;
+      if (writes(OFS_CPL_TIMEOUT)) cpl_timeout <= cpl_timeout_write;
       if (writes(OFS_CRS_RETRY)) crs_retry <= write_data[7:0];
       if (writes(OFS_REPLAY_TIMER)) replay_timer <= write_data[15:0];
       if (writes(OFS_ACKNAK_LATENCY)) acknak_latency <= write_data[15:0];
@@ -398,6 +404,9 @@ module lrc_regs
   ));
   a_no_pready_in_reset :
   assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !apb_resp.pready);
+  a_cpl_timeout_floor :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cpl_timeout == '0 || cpl_timeout >= CPL_TIMEOUT_MIN);
 `endif
 
 endmodule

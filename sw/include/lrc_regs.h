@@ -221,6 +221,8 @@
 #define LRC_CONTROL_STRICT_POSTED    0x00000001u
 #define LRC_CONTROL_ECRC_CHECK       0x00000002u
 
+#define LRC_CPL_TIMEOUT_MIN          104u
+
 #define LRC_CRS_RETRY_MASK           0x000000FFu
 #define LRC_CRS_RETRY_RESET          0x00000008u
 #define LRC_DL_TIMER_MASK            0x0000FFFFu

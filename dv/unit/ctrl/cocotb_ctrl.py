@@ -30,6 +30,14 @@ WRITE_COMPARE = {
     0x21: 0xFFFFFFFF, 0x22: 0xFFFFFFFF, 0x23: 0xFFFFFFFF, 0x24: 0xFFFFFFFF,
 }
 
+# Smallest completion timeout in cycles: 64 beats of a 4 KB request, the
+# 24-cycle answer pipeline and the 16-cycle containment trigger.
+CPL_TIMEOUT_FLOOR = 64 + 24 + 16
+
+
+def cpl_timeout_value(value):
+    return CPL_TIMEOUT_FLOOR if 0 < value < CPL_TIMEOUT_FLOOR else value
+
 
 def root_port_model():
     # The model's downstream port starts link traffic at once, so it gets a
@@ -285,6 +293,8 @@ async def test_bridge_registers(dut):
             strobe = rng.randrange(1, 16)
             await tb.write(offset, data, strobe)
             shadow[offset] = (strobe_merge(shadow[offset], data, strobe) & writable) | ones
+            if offset == regs.CPL_TIMEOUT:
+                shadow[offset] = cpl_timeout_value(shadow[offset])
         for offset, reset, writable, ones in table:
             value = await tb.read(offset)
             assert value == shadow[offset], \
@@ -329,6 +339,30 @@ async def test_bridge_registers(dut):
             assert error == 1, f"no PSLVERR at {address:#06x} write={write}"
     for offset, reset, writable, ones in table:
         assert await tb.read(offset) == shadow[offset]
+
+
+@cocotb.test()
+async def test_cpl_timeout_floor(dut):
+    """CPL_TIMEOUT raises a nonzero write below the floor to the floor and keeps the rest."""
+    tb = CtrlBench(dut, cycle_limit=20000)
+    await tb.reset()
+    regs = tb.regs
+    assert regs.CPL_TIMEOUT_MIN == CPL_TIMEOUT_FLOOR
+
+    # below the floor, at it, above it, and zero for Device Control 2
+    for value in (1, 2, 63, 80, CPL_TIMEOUT_FLOOR - 1, CPL_TIMEOUT_FLOOR, CPL_TIMEOUT_FLOOR + 1,
+                  1234, 0xFFFFFFFF, 0):
+        await tb.write(regs.CPL_TIMEOUT, value)
+        expected = cpl_timeout_value(value)
+        assert await tb.read(regs.CPL_TIMEOUT) == expected, f"write of {value}"
+        await tb.cycles(3)
+        cycles = int(dut.settings_cpl_timeout_cycles.value)
+        assert cycles == (expected if expected else 5_330_000), f"write of {value}: {cycles} cycles"
+
+    # a byte write that leaves a small value is raised too
+    await tb.write(regs.CPL_TIMEOUT, 0x00000150)
+    await tb.write(regs.CPL_TIMEOUT, 0x00000000, 0b0010)
+    assert await tb.read(regs.CPL_TIMEOUT) == CPL_TIMEOUT_FLOOR
 
 
 @cocotb.test()
