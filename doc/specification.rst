@@ -380,11 +380,12 @@ programmed timeout plus 64 cycles while the host holds RREADY and BREADY high.
 AR acceptance is paced so that the R beats owed to the host grow by at most
 one per cycle, and timeout answers are served oldest first.
 
-The completion timeout is at least 104 cycles. A 4 KB request of 64-byte
-beats must expire early by its 64 beats, the 24 cycles of the answer pipeline
-and the 16 cycles of the containment trigger, while the 64 cycles past the
-timeout stay for the answers queued ahead of it, so a shorter timeout would put
-its deadline before its own acceptance.
+The completion timeout is at least 488 cycles, so that no deadline falls
+before the acceptance of its own request. The longest case is a 4 KB write of
+256 16-byte beats, which expires early by the 24 cycles of the answer
+pipeline, the 16 cycles of the containment trigger and two cycles per beat for
+the drain of its W data, less the 64 cycles allowed past the timeout
+(24 + 16 + 2 x 256 - 64 = 488).
 
 The timeout and a late completion for the same tag are serialized in one tag
 pipeline, so exactly one response leaves. A request still queued in

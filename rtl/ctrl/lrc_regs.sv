@@ -37,7 +37,7 @@ module lrc_regs
   localparam int unsigned ADDRESS_BITS = 16;
   localparam logic [31:0] ID_VALUE = 32'h4C52_0100;
   localparam logic [7:0] CRS_RETRY_RESET = 8'd8;
-  localparam logic [31:0] CPL_TIMEOUT_MIN = 32'd104;  // cycles, nonzero values below it are raised
+  localparam logic [31:0] CPL_TIMEOUT_MIN = 32'd488;  // cycles, nonzero values below it are raised
 
   // bridge register offsets
   localparam logic [15:0] CFG_LIMIT = 16'h1000;
@@ -145,7 +145,7 @@ module lrc_regs
   logic [63:12] msi_limit;
   logic [ 31:0] cpl_timeout_write;
 
-  // A 4 KB request could not meet its answer bound below the floor
+  // A 256-beat write could not meet its answer bound below the floor
   assign cpl_timeout_write = (write_data != '0 && write_data < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN
       : write_data;
 

@@ -30,9 +30,10 @@ WRITE_COMPARE = {
     0x21: 0xFFFFFFFF, 0x22: 0xFFFFFFFF, 0x23: 0xFFFFFFFF, 0x24: 0xFFFFFFFF,
 }
 
-# Smallest completion timeout in cycles: 64 beats of a 4 KB request, the
-# 24-cycle answer pipeline and the 16-cycle containment trigger.
-CPL_TIMEOUT_FLOOR = 64 + 24 + 16
+# Smallest completion timeout in cycles: a 256-beat write expires early by the
+# answer pipeline, the containment trigger and two drain cycles per beat, less
+# the 64 cycles allowed past the timeout.
+CPL_TIMEOUT_FLOOR = 24 + 16 + 2 * 256 - 64
 
 
 def cpl_timeout_value(value):
@@ -350,7 +351,7 @@ async def test_cpl_timeout_floor(dut):
     assert regs.CPL_TIMEOUT_MIN == CPL_TIMEOUT_FLOOR
 
     # below the floor, at it, above it, and zero for Device Control 2
-    for value in (1, 2, 63, 80, CPL_TIMEOUT_FLOOR - 1, CPL_TIMEOUT_FLOOR, CPL_TIMEOUT_FLOOR + 1,
+    for value in (1, 2, 80, 104, CPL_TIMEOUT_FLOOR - 1, CPL_TIMEOUT_FLOOR, CPL_TIMEOUT_FLOOR + 1,
                   1234, 0xFFFFFFFF, 0):
         await tb.write(regs.CPL_TIMEOUT, value)
         expected = cpl_timeout_value(value)
@@ -360,7 +361,7 @@ async def test_cpl_timeout_floor(dut):
         assert cycles == (expected if expected else 5_330_000), f"write of {value}: {cycles} cycles"
 
     # a byte write that leaves a small value is raised too
-    await tb.write(regs.CPL_TIMEOUT, 0x00000150)
+    await tb.write(regs.CPL_TIMEOUT, 0x00000250)
     await tb.write(regs.CPL_TIMEOUT, 0x00000000, 0b0010)
     assert await tb.read(regs.CPL_TIMEOUT) == CPL_TIMEOUT_FLOOR
 
