@@ -660,12 +660,27 @@ expected failure with the same reason. No top-level or unit test is marked as
 an expected failure at the time of writing, except
 ``test_copy_for_reused_tag`` in ``dv/unit/outbound`` (KI-11).
 
+The kind of each line is one of these:
+
+- protocol limit: PCI Express or AXI gives the block no means to do better,
+- allowed: a choice that the specification allows and states,
+- defect: behaviour that the specification does not allow,
+- target miss: a figure of the requirements that is not met,
+- not built: a check or feature that does not exist yet,
+- verification limit: a gap in a test, a proof or a measurement, not in the design.
+
+Only KI-11 can return wrong data to the host, and only when a device sends
+one completion twice. PCI Express gives a completion no field that tells two
+lives of one tag apart, so a root port cannot reject such a copy in every case.
+No other line is a known corruption of host data or a hang of an AXI channel.
+
 .. list-table::
    :header-rows: 1
-   :widths: 6 46 48
+   :widths: 6 42 10 42
 
    * - Id
      - Issue
+     - Kind
      - Reason or status
    * - KI-1
      - Timing at 1.876 ns is missed before placement on one register-to-register
@@ -673,6 +688,7 @@ an expected failure at the time of writing, except
        ``u_read.tlp`` and ``u_read.walk_address``, 44 levels, -359.3 ps in
        ``make synth``, -220.3 ps in an earlier run of the same path). It also
        drives ``cfg_request`` and ``rd_take_info`` through 42 to 44 levels.
+     - target miss
      - A two-stage generator met timing (+391.2 ps) but made release to RVALID 5 to
        6 cycles on two of eight reads in ``test_latency`` and answered the timeout
        storm up to 25 cycles late, and the cause was not found. It is not merged.
@@ -681,10 +697,12 @@ an expected failure at the time of writing, except
    * - KI-2
      - The pnr target is not built, and the gate-level check of the
        synthesized netlist in Icarus is not run.
+     - not built
      - Both belong to a release, outside the per-landing CI.
    * - KI-4
      - ``lrc_tx_tl`` takes 5 cycles, not 2, for a DMA read completion
        (``dma_completion_latency``).
+     - allowed
      - Its data is read from the read buffer through a registered request and
        two cycles of RAM latency. Header-only TLPs and posted writes meet 2
        cycles. Completion latency has no target.
@@ -694,6 +712,7 @@ an expected failure at the time of writing, except
        beat that spans two lines runs R at half rate. ``latency_cpl_to_r`` issues
        32-byte reads at the 64-byte size and reports only its worst value over ring
        offsets it does not control.
+     - target miss
      - Only a one-tag read waiting in the planner starts in its release cycle. The
        ring is read one line per cycle. The 12-cycle target is met at 12, but ring
        offsets are not swept.
@@ -701,6 +720,7 @@ an expected failure at the time of writing, except
      - ``lrc_axi_out`` splits posted writes at 256 bytes when MPS is larger,
        limits I/O and configuration accesses to one DW, and holds at most 64
        reads and 32 writes outstanding.
+     - allowed
      - Legal PCI Express and AXI behaviour, chosen to keep the W buffer at
        four beats.
    * - KI-9
@@ -708,12 +728,14 @@ an expected failure at the time of writing, except
        from below always get UR. A failing TLP loses its logged header (not
        its error kind) when two failing TLPs end in a beat while an earlier
        one is still held for its report.
+     - allowed
      - Such requests are unsupported from below, so no data is kept. The
        error report carries one header a cycle.
    * - KI-10
      - ``lrc_dl_tx`` cuts off the TLP being sent when a drain starts. After an
        uncorrectable framing DW in the replay ring the TLPs from it on are never
        resent, and the link recovers only through containment.
+     - allowed
      - The link is being disabled or is down during such a drain, and the link
        model checks for gaps only while ``link_disable_req`` is low. The replay
        ring cannot be parsed past that DW (``test_replay_framing_error``).
@@ -722,36 +744,43 @@ an expected failure at the time of writing, except
        for a request of the same shape is taken as data for the new request
        (``test_copy_for_reused_tag``, expected failure). A second copy of a
        CRS completion counts as one more retry.
+     - protocol limit
      - The copy carries nothing that tells the two lives of the tag apart. A
        generation bit would have to travel with the completion from ``lrc_rx_tl``.
        The CRS case is not tested.
    * - KI-13
      - The storm window opens at the first timeout, so a storm that straddles
        two windows can need up to twice the threshold.
+     - allowed
      - By design of the counter. The quarantine count triggers on its own.
    * - KI-14
      - The frame CRC and parity bits of the framing DW are driven zero and not
        checked.
+     - protocol limit
      - They belong to the physical layer, outside the block.
    * - KI-19
      - Mutant 8 is waived and mutant 3 is proved equivalent
        (``dv/mutants/waivers.tsv``). Mutant 8 has no eqy proof.
+     - verification limit
      - The eqy run on ``lrc_tag_table`` did not finish within 15 minutes, and no
        reduced-configuration proof was tried.
    * - KI-20
      - A device read answered with CA is reported as Completer abort without
        its header.
+     - defect
      - ``lrc_axi_in`` keeps only the completion fields of a read, not its
        header.
    * - KI-22
      - The operand length and natural alignment of an AtomicOp from below are
        not checked. A malformed AtomicOp gets UR with a Byte Count taken from
        its length.
+     - allowed
      - AtomicOps are unsupported from below and always get UR.
    * - KI-23
      - If software makes the uncorrectable internal error non-fatal, a damaged
        framing DW in the replay ring leaves the link replaying and retraining
        until software resets the port.
+     - allowed
      - Containment is the recovery for that case. At the default severity it
        follows at once.
    * - KI-24
@@ -762,12 +791,14 @@ an expected failure at the time of writing, except
        answered after the timeout plus 64 cycles. ``write_deadline_4k_smallest_timeout``
        may pass because the 256-byte writes ahead of the 4 KB write expire first, and
        it runs on seed 1 only.
+     - defect
      - Found by reasoning from the deadline budget, not by a test. Sending
        the write ticket from the AW register, with the W beats still owed
        ahead of it in its budget, would close it.
    * - KI-25
      - Line and branch coverage also count evaluations of combinational
        blocks before reset, from the random initial state.
+     - verification limit
      - Leaving them out of the top-level runs lowers the line figure by about
        one point. Counting from reset would need the counters cleared at
        reset, which is not built.
@@ -778,6 +809,7 @@ an expected failure at the time of writing, except
        injection and leaves the replay timer limit free. Drain and link reset are
        held low in the ``lrc_order`` harness, and the tag tracker above
        ``lrc_tag_table`` is in no proof.
+     - verification limit
      - k-induction and PDR did not close within 5 minutes for those. With 4 to
        7 DWs per TLP the replay induction step gave no answer in 10 minutes. The
        Verilator runs of the same properties and the unit tests cover the rest.
@@ -786,6 +818,7 @@ an expected failure at the time of writing, except
        tracker has no timing or area figure and the full design has not been
        timed from unit netlists of one version of the sources. The other ten
        units are synthesized from one version and are in the synthesis notes.
+     - target miss
      - ABC ran for more than 50 minutes on the reworked tracker without
        finishing, and an earlier run was stopped after 98 minutes. The flat
        run does not finish either (782,009 generic gates in one ABC call).
@@ -798,6 +831,7 @@ an expected failure at the time of writing, except
        ``drain`` to ``u_buffer.loaded`` (25) and ``settings`` to
        ``u_replay.timer_count`` (26), and ``drain`` to the ready outputs of
        ``lrc_tx_tl``, ``lrc_axi_in`` and ``lrc_axi_out``.
+     - target miss
      - ``make synth`` judges them in the full design, where the unit ports are
        internal nets. A layout unit by unit with the same SDC would fail on them
        unless ``drain`` and the completion lookup are registered, which moves drain
@@ -805,6 +839,7 @@ an expected failure at the time of writing, except
    * - KI-32
      - ``lrc_axi_out_read`` keeps its own AR register, window match,
        translation and route beside the shared decode stage that AW uses.
+     - target miss
      - The read path through the shared stage belongs to the two-stage read
        generator of KI-1, which is not merged. The per-ID order lists of B and R
        share ``lrc_id_order``.
@@ -813,6 +848,7 @@ an expected failure at the time of writing, except
        only when the answer planner reaches that read. With other answers queued
        ahead it can be seen up to 64 cycles after it is due, beyond the 16-cycle
        trigger budget for the storm and quarantine triggers.
+     - defect
      - The planner in ``lrc_tag_read`` would have to act on a timeout decided at
        expiry. The top-level trigger tests expire one read at a time and meet the
        budget.
@@ -820,6 +856,7 @@ an expected failure at the time of writing, except
      - A fresh TLP of more than two input beats reaches ``link_tx`` one cycle
        later per beat past the second, and ``lrc_dl_tx`` grew by about 35 % in
        cells (157,688) for its eight-line stream buffer.
+     - allowed
      - A TLP starts only once its last beat is in the input register, so that it
        leaves without a gap. Four lines could not take a TLP still arriving and keep
        48 B per cycle under backpressure. Header-only TLPs keep 6 cycles.
@@ -827,12 +864,14 @@ an expected failure at the time of writing, except
      - A drain that has not yet reached its link reset cancels a replay index
        lookup in flight, so the purge is lost and the ring's free position stays
        behind ACKD_SEQ.
+     - defect
      - Found by the replay proof work. Harmless today because ``lrc_err`` ends
        every drain with a link reset. Not tested.
    * - KI-36
      - Reads on AXI IDs 0 and 1 are outstanding and the device answers the
        younger first while R is idle. Its R leaves about 16 cycles after the
        completion instead of 12, through the three-step ready pick.
+     - target miss
      - Found by the budget review with a probe on the design before the timing
        work. Loading a completed first-of-ID ticket straight from the release when
        nothing else is ready would close it. No test.
@@ -840,6 +879,7 @@ an expected failure at the time of writing, except
      - Three one-beat reads on three IDs accepted in consecutive cycles: the
        third enters a non-empty NP queue, its head comes from the register file a
        cycle later, and its MRd leaves about 14 cycles after its AR.
+     - allowed
      - Found by the budget review. The queue bypasses into its head register only
        when it is empty. Back-to-back reads are counted as contention, but the cost
        is larger than the arbitration. No test.
@@ -847,45 +887,53 @@ an expected failure at the time of writing, except
      - The random tests check completions other than the head one of a CPU
        read only at its last R beat, send posted TLPs from at most eight requester
        IDs, and set both IDO enables together.
+     - verification limit
      - A too-early R beat whose write's B comes before the last beat is not seen.
        Misses and replacements in the requester ID table of ``lrc_order`` are
        checked by its unit test only.
    * - KI-39
      - An NP request whose tag expires in the cycle before its grant is sent
        anyway.
+     - allowed
      - Expiry is qualified a cycle ahead in ``lrc_tx_tl``. The tag tracker
        quarantines a tag sent after its timeout, so its completion cannot match a
        new request.
    * - KI-40
      - ``cp_rand_ur_write`` relies on the UNSUPPORTED bit of ERR_STATUS, which
        UR device reads in the same run also set.
+     - verification limit
      - The drop itself is shown by the check that no host write lands in the
        bridge window.
    * - KI-41
      - Below a completion timeout of about 64 cycles plus the trigger
        latency, no 4 KB request can meet the answer bound, though the specification
        gives no lower limit for the timeout register.
+     - defect
      - Found by reasoning. The Device Control 2 ranges are far above it. Not
        tested.
    * - KI-42
      - After containment triggers, OKAY beats from completions received
        before the trigger can still be presented on R for up to 4 cycles.
+     - allowed
      - Seen in ``contain_split_read_ring_ecc``. The specification gives no cycle by
        which a half-sent burst must switch to SLVERR.
    * - KI-43
      - R of a read split over several tags starts only when every tag has
        completed.
+     - allowed
      - Found by a probe. Allowed by the specification, but the R latency of such a
        read is set by its last completion.
    * - KI-44
      - Two nullified TLPs that end in the same beat raise one uncorrectable
        internal error pulse.
+     - allowed
      - The error is a one-cycle pulse per beat.
    * - KI-45
      - ``lrc_tag_order`` and ``lrc_tag_read`` changed after the timing work for
        faster timeout answers and the ticket register file, and their new paths
        (the pick hold into the register file read enable, the bypass mux, the 64:1
        muxes of the first tag and expiry) are not timed.
+     - target miss
      - The ``lrc_tag_tracker`` run has not finished (KI-29).
 
 Not covered
