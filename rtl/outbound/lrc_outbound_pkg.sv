@@ -129,4 +129,67 @@ package lrc_outbound_pkg;
     return tlp;
   endfunction
 
+  // ===========================================================================
+  // READ ANSWER BEATS
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    SOURCE_RING  = 2'd0,
+    SOURCE_ONES  = 2'd1,
+    SOURCE_LOCAL = 2'd2
+  } beat_source_e;
+
+  // One R beat as planned, waiting for its ring lines
+  typedef struct packed {
+    axi_id_t             id;
+    logic                last;
+    logic [1:0]          resp;
+    beat_source_e        source;
+    logic                two_lines;
+    logic [4:0]          shift;
+    logic [31:0]         local_data;
+    logic                finish;      // the tag ends with this beat
+    logic [TAG_BITS-1:0] tag;
+  } beat_plan_t;
+
+  // Ring lines of one 64-byte half of a tag
+  typedef struct packed {
+    logic [8:0] line;
+    logic       two_lines;
+    logic [4:0] shift;
+  } ring_lines_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the line number of each position is compared.
+  function automatic ring_lines_t ring_lines(input logic half, input logic [12:0] base0,
+                                             input logic [12:0] base1, input logic split,
+                                             input logic [4:0] first_dw, input logic [5:0] length);
+    ring_lines_t        lines;
+    logic        [12:0] q;
+    logic        [ 5:0] last_dw;
+    logic        [ 4:0] low_lane;
+    logic        [ 4:0] high_lane;
+    logic        [12:0] low_position;
+    logic        [12:0] high_position;
+    last_dw = 6'(first_dw) + length - 6'd1;
+    if (half && split) begin
+      q = base1 + 13'd16;
+    end else begin
+      q = base0 + (half ? 13'd16 : 13'd0);
+    end
+    if (!half) begin
+      low_lane  = first_dw[4] ? 5'd0 : first_dw;
+      high_lane = last_dw >= 6'd16 ? 5'd15 : last_dw[4:0];
+    end else begin
+      low_lane  = first_dw[4] ? {1'b0, first_dw[3:0]} : 5'd0;
+      high_lane = 5'(last_dw - 6'd16);
+    end
+    low_position    = q + 13'(low_lane);
+    high_position   = q + 13'(high_lane);
+    lines.line      = low_position[12:4];
+    lines.two_lines = high_position[12:4] != low_position[12:4];
+    lines.shift     = q[4:0] - {lines.line[0], 4'd0};
+    return lines;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
 endpackage

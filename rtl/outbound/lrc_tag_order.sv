@@ -1,4 +1,4 @@
-// Read ticket slots: per-ID lists, tag lists per ticket and the oldest-ready pick.
+// Read ticket slots: per-ID lists, tag lists per ticket, expiry and the oldest-ready pick.
 module lrc_tag_order
   import lrc_pkg::*;
   import lrc_outbound_pkg::*;
@@ -24,6 +24,11 @@ module lrc_tag_order
     input  logic         [               7:0] take_beats,
     input  logic                              complete_valid,
     input  logic         [TAG_INDEX_BITS-1:0] complete_tag,
+    input  logic                              release_valid,        // a release is taken
+    // verilator lint_off UNUSEDSIGNAL
+    // Status, EP, tag, lower address, length and ring position are read.
+    input  cpl_release_t                      release_info,
+    // verilator lint_on UNUSEDSIGNAL
     // offer to the planner
     output logic                              offer_valid,
     output logic                              offer_ready,
@@ -34,9 +39,20 @@ module lrc_tag_order
     output logic                              offer_first_valid,    // its first piece is taken
     output logic                              offer_first_phantom,
     output logic         [TAG_INDEX_BITS-1:0] offer_first_tag,
+    // load straight from the release that completes a ticket
+    output logic                              direct_valid,
+    output logic         [     SLOT_BITS-1:0] direct_slot,
+    output axi_id_t                           direct_id,
+    output logic         [TAG_INDEX_BITS-1:0] direct_tag,
+    output logic         [              31:0] direct_deadline,
+    output ring_lines_t                       direct_lines,
+    input  logic                              direct_take,
     // the request in the planner
     input  logic                              busy_valid,
     input  logic         [     SLOT_BITS-1:0] busy_slot,
+    input  logic         [               8:0] busy_piece,
+    input  logic                              busy_decided,
+    output logic                              busy_walked,
     output logic                              busy_ready,
     output logic                              busy_all_taken,
     output logic         [               8:0] busy_taken,
@@ -48,10 +64,16 @@ module lrc_tag_order
     input  logic         [TAG_INDEX_BITS-1:0] pass_tag,
     input  logic                              retire_valid,
     input  logic         [     SLOT_BITS-1:0] retire_slot,
+    // timeouts decided at expiry
+    output logic                              report_valid,
+    output logic                              walk_timeout_valid,
+    output logic         [TAG_INDEX_BITS-1:0] walk_timeout_tag,
+    output logic                              walk_abandon,
     output logic                              empty
 );
 
   localparam int unsigned NUM_TAGS = CFG.num_tags;
+  localparam int unsigned NP_BASE = CFG.num_tags - CFG.np_write_tags;
   localparam int unsigned OFFSET_SLACK = 64 - ANSWER_MARGIN;  // timeout_offset less the timeout
 
   typedef logic [SLOT_BITS-1:0] slot_t;
@@ -77,6 +99,7 @@ module lrc_tag_order
   axi_id_t [SLOTS-1:0] ids;
   logic [SLOTS-1:0][31:0] deadline;
   logic [SLOTS-1:0] all_taken;
+  logic [SLOTS-1:0] first_upper;  // the first beat lies in the upper half of its block
   logic [8:0] taken[SLOTS];
   logic [8:0] real_pieces[SLOTS];
   logic [8:0] open_tags[SLOTS];
@@ -91,6 +114,8 @@ module lrc_tag_order
   logic pick_valid;
   logic pick_ready;
   slot_t pick_slot;
+  logic walk_act;  // the walker times out walk_tag this cycle
+  tag_t walk_tag;
 
   assign accept = ticket_valid && ticket_ready;
   assign empty  = live == '0;
@@ -202,6 +227,9 @@ module lrc_tag_order
       if (pass_valid) begin
         owned[pass_tag] <= 1'b0;
       end
+      if (walk_act) begin
+        owned[walk_tag] <= 1'b0;
+      end
       if (take_real) begin
         owned[take_tag] <= 1'b1;
       end
@@ -233,8 +261,9 @@ module lrc_tag_order
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      from_tags <= '0;
-      all_taken <= '0;
+      from_tags   <= '0;
+      all_taken   <= '0;
+      first_upper <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         open_tags[s] <= '0;
       end
@@ -245,8 +274,9 @@ module lrc_tag_order
       end
 
       if (accept) begin
-        from_tags[tail] <= ticket.answer == ANSWER_TAGS;
-        all_taken[tail] <= ticket.answer != ANSWER_TAGS;
+        from_tags[tail]   <= ticket.answer == ANSWER_TAGS;
+        all_taken[tail]   <= ticket.answer != ANSWER_TAGS;
+        first_upper[tail] <= ticket.address[6];
       end
       if (take_valid && sum_beats >= (accept ? ticket.beats : latest_target)) begin
         all_taken[take_slot] <= 1'b1;
@@ -366,6 +396,203 @@ module lrc_tag_order
   end
 
   // ===========================================================================
+  // EXPIRY
+  // ===========================================================================
+  // An expired ticket whose tags are not all complete is reported to lrc_err
+  // at once, one per cycle, whatever the planner is doing. Its tags are timed
+  // out by a walk along its piece chain, one piece per cycle, which can start
+  // in the cycle of the report.
+  logic  [SLOTS-1:0] due;
+  logic  [SLOTS-1:0] reported;
+  logic  [SLOTS-1:0] walked;
+  logic  [SLOTS-1:0] walk_wanted;
+  logic              due_found;
+  slot_t             due_slot;
+  logic              wanted_found;
+  slot_t             wanted_slot;
+  logic              walk_active;
+  slot_t             walk_slot;
+
+  always_comb begin
+    due_found    = 1'b0;
+    due_slot     = '0;
+    wanted_found = 1'b0;
+    wanted_slot  = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      due[s] = live[s] && from_tags[s] && expired[s] && !reported[s] && !drain_active &&
+               !(all_taken[s] && open_tags[s] == '0);
+      walk_wanted[s] = live[s] && (reported[s] || due[s]) && !walked[s] &&
+                       !(walk_active && walk_slot == slot_t'(s));
+    end
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (due[s]) begin
+        due_found = 1'b1;
+        due_slot  = slot_t'(s);
+      end
+      if (walk_wanted[s]) begin
+        wanted_found = 1'b1;
+        wanted_slot  = slot_t'(s);
+      end
+    end
+  end
+
+  // WALK
+  // A piece belongs to the walker unless the planner decided it already. The
+  // planner learns from busy_walked which pieces the walker took.
+  logic [8:0] walk_index;
+  logic       walk_tag_valid;
+  tag_t       walk_prev;
+  logic       walk_taken;
+  logic       walk_real;
+  logic       walk_planner;
+  logic       walk_advance;
+  logic       walk_end;
+  logic       walk_next;
+
+  assign walk_taken = walk_index < taken[walk_slot];
+  assign walk_real = walk_index < real_pieces[walk_slot];
+  assign walk_planner = busy_valid && busy_slot == walk_slot &&
+                        (walk_index < busy_piece || (walk_index == busy_piece && busy_decided));
+  assign walk_act = walk_active && walk_real && walk_tag_valid && owned[walk_tag] && !walk_planner;
+  assign walk_advance = walk_active && walk_taken && (!walk_real || walk_tag_valid);
+  assign walk_end     = all_taken[walk_slot] &&
+                        (walk_advance ? walk_index + 9'd1 >= taken[walk_slot] : !walk_taken);
+  assign walk_next = !walk_active || walk_end || (retire_valid && retire_slot == walk_slot);
+  assign walk_abandon = walk_active && !walk_taken && !all_taken[walk_slot];
+
+  assign busy_walked = busy_valid && (walked[busy_slot] ||
+                       (walk_active && walk_slot == busy_slot &&
+                        (busy_piece < walk_index || (walk_act && busy_piece == walk_index))));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid       <= 1'b0;
+      reported           <= '0;
+      walked             <= '0;
+      walk_active        <= 1'b0;
+      walk_slot          <= '0;
+      walk_index         <= '0;
+      walk_tag_valid     <= 1'b0;
+      walk_tag           <= '0;
+      walk_prev          <= '0;
+      walk_timeout_valid <= 1'b0;
+      walk_timeout_tag   <= '0;
+    end else begin
+      report_valid <= due_found;
+      if (due_found) begin
+        reported[due_slot] <= 1'b1;
+      end
+
+      walk_timeout_valid <= walk_act;
+      if (walk_act) begin
+        walk_timeout_tag <= walk_tag;
+      end
+      if (walk_active && walk_end) begin
+        walked[walk_slot] <= 1'b1;
+      end
+      if (walk_next) begin
+        walk_active    <= wanted_found;
+        walk_slot      <= wanted_slot;
+        walk_index     <= '0;
+        walk_tag_valid <= real_pieces[wanted_slot] != '0;
+        walk_tag       <= first_tag[wanted_slot];
+      end else if (walk_advance) begin
+        walk_index <= walk_index + 9'd1;
+        if (walk_real) begin
+          walk_prev <= walk_tag;
+        end
+        walk_tag_valid <= walk_real && walk_index + 9'd1 < real_pieces[walk_slot];
+        walk_tag       <= next_tag[walk_tag];
+      end else if (!walk_tag_valid && walk_real) begin
+        walk_tag_valid <= 1'b1;
+        walk_tag       <= (walk_index == '0) ? first_tag[walk_slot] : next_tag[walk_prev];
+      end
+
+      if (accept) begin
+        reported[tail] <= 1'b0;
+        walked[tail]   <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // FIRST BEAT AT THE RELEASE
+  // ===========================================================================
+  // The first R beat of a ticket always lies in the first piece of its first
+  // tag, because a piece is either the whole tag or ends at the 64-byte
+  // boundary. Its ring lines are kept from that piece's release, so the
+  // release that completes the ticket can start the answer at once.
+  tag_t                    release_tag;
+  slot_t                   release_slot;
+  logic                    release_good;
+  logic                    release_first_tag;
+  ring_lines_t             release_lines;
+  logic        [SLOTS-1:0] desc_valid;
+  logic        [SLOTS-1:0] desc_bad;  // a piece of the first tag is not SC or has EP
+  ring_lines_t             desc_lines                                                [SLOTS];
+
+  assign release_tag = release_info.hdr.tag[TAG_INDEX_BITS-1:0];
+  assign release_slot = tag_slot[release_tag];
+  assign release_good = release_info.hdr.cpl_status == CPL_SC && !release_info.hdr.ep;
+  assign release_first_tag = owned[release_tag] && release_tag < tag_t'(NP_BASE) &&
+                             first_tag[release_slot] == release_tag;
+  assign release_lines = ring_lines(
+      release_info.hdr.lower_address[6],
+      13'(release_info.ring_pos) - 13'(release_info.hdr.lower_address[6:2]),
+      13'(release_info.ring_pos) - 13'(release_info.hdr.lower_address[6:2]),
+      1'b0,
+      release_info.hdr.lower_address[6:2],
+      6'(release_info.hdr.length)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid <= '0;
+      desc_bad   <= '0;
+    end else begin
+      if (release_valid && release_first_tag) begin
+        if (!release_good) begin
+          desc_bad[release_slot] <= 1'b1;
+        end else if (release_info.hdr.lower_address[6] == first_upper[release_slot]) begin
+          desc_valid[release_slot] <= 1'b1;
+        end
+      end
+      if (accept) begin
+        desc_valid[tail] <= 1'b0;
+        desc_bad[tail]   <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_valid && release_first_tag && release_good && !desc_valid[release_slot] &&
+        release_info.hdr.lower_address[6] == first_upper[release_slot]) begin
+      desc_lines[release_slot] <= release_lines;
+    end
+  end
+
+  // DIRECT LOAD
+  // Taken only when nothing else is ready, so the oldest-ready rule holds.
+  logic nothing_ready;
+  logic direct_first;
+  logic direct_lines_ok;
+
+  assign nothing_ready = (ready & idle_heads) == '0 && candidates[0] == '0 && ready_first == '0 &&
+                         !(pick_valid && pick_ready);
+  assign direct_first = complete_tag == first_tag[done_slot] &&
+                        release_info.hdr.lower_address[6] == first_upper[done_slot];
+  assign direct_lines_ok = direct_first || (desc_valid[done_slot] && !desc_bad[done_slot]);
+  assign direct_valid = done_hit && complete_tag < tag_t'(NP_BASE) && release_good && direct_lines_ok &&
+                        head[done_slot] && from_tags[done_slot] && all_taken[done_slot] &&
+                        open_tags[done_slot] == 9'd1 && !expired[done_slot] && !reported[done_slot] &&
+                        !drain_active && nothing_ready;
+  assign direct_slot = done_slot;
+  assign direct_id = ids[done_slot];
+  assign direct_tag = first_tag[done_slot];
+  assign direct_deadline = deadline[done_slot];
+  assign direct_lines = direct_first ? release_lines : desc_lines[done_slot];
+
+  // ===========================================================================
   // TICKET FIELDS
   // ===========================================================================
   // The acceptance time is not stored, because it is already in the deadline.
@@ -377,6 +604,9 @@ module lrc_tag_order
   logic           read_match;
   logic           hold_match;
   logic           bypass_load;
+  logic           fields_read;
+  slot_t          read_slot;
+  logic           direct_q;  // the fields read belong to the direct slot
 
   always_comb begin
     accept_fields.beats      = ticket.beats;
@@ -396,8 +626,8 @@ module lrc_tag_order
       .write     (accept),
       .write_addr(tail),
       .write_data(accept_fields),
-      .read      (!hold),
-      .read_addr (next_slot),
+      .read      (fields_read),
+      .read_addr (read_slot),
       .read_data (stored_fields)
   );
 
@@ -405,9 +635,19 @@ module lrc_tag_order
   // cycle it is read, and a held pick is not read again, so a ticket written
   // to the slot being read or held is kept here instead. Both compares are
   // made ahead of the late hold.
-  assign read_match  = accept && tail == next_slot;
+  assign fields_read = !hold || direct_take;
+  assign read_slot   = direct_take ? done_slot : next_slot;
+  assign read_match  = accept && tail == read_slot;
   assign hold_match  = accept && tail == pick_slot;
   assign bypass_load = hold ? hold_match : read_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_q <= 1'b0;
+    end else begin
+      direct_q <= direct_take;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -429,7 +669,7 @@ module lrc_tag_order
 
   // The pick is a few cycles old, so it is checked again against the slot.
   assign offer_slot = pick_slot;
-  assign offer_valid    = pick_valid && head[pick_slot] &&
+  assign offer_valid    = pick_valid && head[pick_slot] && !direct_q &&
                           !(busy_valid && busy_slot == pick_slot) &&
                           !(retire_valid && retire_slot == pick_slot);
   assign offer_ready = pick_ready && ready[pick_slot];

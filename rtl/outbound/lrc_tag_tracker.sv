@@ -227,6 +227,7 @@ module lrc_tag_tracker
       .order_beats    (rd_take_info.beats),
       .complete_valid (complete_valid),
       .complete_tag   (complete_tag),
+      .release_valid  (cpl_release_valid && cpl_release_ready),
       .release_info   (cpl_release),
       .query_tag      (r_query_tag),
       .tag_complete   (r_complete),

@@ -8,6 +8,8 @@ lrc_axi_out.sv
 lrc_id_order.sv
 lrc_tag_table.sv
 lrc_tag_order.sv
+lrc_tag_read_plan.sv
+lrc_tag_read_out.sv
 lrc_tag_read.sv
 lrc_tag_write.sv
 lrc_tag_tracker.sv

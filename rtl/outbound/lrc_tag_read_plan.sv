@@ -1,0 +1,581 @@
+// Read answer planner: one ticket at a time, beat by beat, with ring reads and tag decisions.
+module lrc_tag_read_plan
+  import lrc_pkg::*;
+  import lrc_outbound_pkg::*;
+#(
+    parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
+    parameter int unsigned SLOT_BITS = 6,
+    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              drain_active,
+    input  logic         [              31:0] now,
+    // offer from the ticket slots
+    input  logic                              offer_valid,
+    input  logic                              offer_ready,
+    input  logic         [     SLOT_BITS-1:0] offer_slot,
+    // verilator lint_off UNUSEDSIGNAL
+    // The acceptance time is spent in the deadline.
+    input  read_ticket_t                      offer_ticket,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic         [              31:0] offer_deadline,
+    input  logic                              offer_expired,
+    input  logic                              offer_first_valid,
+    input  logic                              offer_first_phantom,
+    input  logic         [TAG_INDEX_BITS-1:0] offer_first_tag,
+    // load straight from a release
+    input  logic                              direct_valid,
+    input  logic         [     SLOT_BITS-1:0] direct_slot,
+    input  axi_id_t                           direct_id,
+    input  logic         [TAG_INDEX_BITS-1:0] direct_tag,
+    input  logic         [              31:0] direct_deadline,
+    input  ring_lines_t                       direct_lines,
+    output logic                              direct_take,
+    // the ticket in the planner
+    output logic                              req_valid,
+    output logic         [     SLOT_BITS-1:0] req_slot,
+    output logic         [               8:0] piece_index,
+    output logic                              tag_active,           // current piece decided
+    input  logic                              busy_ready,
+    input  logic                              busy_all_taken,
+    input  logic         [               8:0] busy_taken,
+    input  logic         [               8:0] busy_real,
+    input  logic         [TAG_INDEX_BITS-1:0] busy_first_tag,
+    input  logic                              busy_walked,          // timed out at expiry
+    input  logic         [TAG_INDEX_BITS-1:0] link_to,
+    output logic         [TAG_INDEX_BITS-1:0] cur_tag,
+    output logic                              pass_valid,
+    output logic                              retire_valid,
+    output logic                              abandon,
+    // tag state, registered one cycle after query_tag
+    output logic         [TAG_INDEX_BITS-1:0] query_tag,
+    input  logic                              tag_complete,
+    input  logic         [               2:0] tag_status,
+    input  logic                              tag_is_config,
+    input  logic                              tag_split,
+    input  logic         [              12:0] tag_base0,
+    input  logic         [              12:0] tag_base1,
+    input  logic         [               4:0] tag_first_dw,
+    input  logic         [               5:0] tag_length,
+    input  logic                              timeout_busy,         // walker on the port
+    output logic                              timeout_valid,
+    output logic         [TAG_INDEX_BITS-1:0] timeout_tag,
+    // ring reads and planned beats
+    output line_read_t                        ring_read,
+    input  logic                              ring_read_ready,
+    input  logic                              credit_free,
+    input  logic                              ring_fail,
+    output logic                              plan_push,
+    output beat_plan_t                        plan
+);
+
+  typedef enum logic [1:0] {
+    MODE_WAIT  = 2'd0,
+    MODE_DATA  = 2'd1,
+    MODE_ERROR = 2'd2
+  } mode_e;
+
+  // ===========================================================================
+  // CURRENT REQUEST
+  // ===========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  // The acceptance time is spent in the deadline.
+  read_ticket_t                      req;
+  read_ticket_t                      req_now;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [              31:0] req_deadline;
+  logic                              req_expired;
+  logic                              req_failed;  // timed out or drained, the rest is SLVERR
+  logic         [               8:0] beat_index;
+  logic         [              11:0] beat_address;
+  logic         [              11:0] address_now;
+  logic         [              11:0] next_address;
+  logic         [              12:0] beat_bytes;
+  logic         [              12:0] wrap_size;
+  logic         [              12:0] wrap_base;
+  logic                              tag_boundary;
+  logic                              last_beat;
+  logic                              load;
+  logic                              started;
+  logic                              parked_ready;
+  logic                              switch_req;
+  logic                              go;
+  logic                              planned;
+  logic                              order_pop;
+  logic                              cur_valid;  // tag of the current piece known
+  logic                              cur_phantom;
+  logic                              look_valid;  // tag of the next piece known
+  logic                              look_phantom;
+  logic         [TAG_INDEX_BITS-1:0] look_tag;
+  logic                              second_pending;
+  logic                              ring_issue;
+  logic                              can_plan;
+
+  // DIRECT LOAD STATE
+  // A direct load reads the first ring line in the release cycle. The ticket
+  // fields come from the register file one cycle later (direct_fill), and the
+  // tag's ring fields from the table one cycle after that (held_pending).
+  logic                              direct_want;
+  logic                              direct_fill;
+  logic                              first_issued;  // first line of the current beat already read
+  logic                              direct_beat;  // beat 0 of a direct load not yet planned
+  ring_lines_t                       direct_held;
+  logic                              held_pending;
+
+  always_comb begin
+    req_now     = req;
+    address_now = beat_address;
+    if (direct_fill) begin
+      req_now     = offer_ticket;
+      req_now.id  = req.id;
+      address_now = offer_ticket.address;
+    end
+  end
+
+  // A request that is not ready yet waits in the planner. It gives way to a
+  // ready one, or to a direct load, until it has started.
+  assign last_beat = beat_index == req_now.beats - 9'd1;
+  assign started = beat_index != '0 || tag_active || second_pending;
+  assign parked_ready = busy_ready || req_expired || req_failed || drain_active;
+  assign go = started || parked_ready;
+  assign switch_req = req_valid && !started && !parked_ready && offer_ready;
+  assign direct_want  = direct_valid && (!req_valid || (!started && !parked_ready)) && credit_free &&
+                        !drain_active;
+  assign direct_take = direct_want;
+  assign load = offer_valid && !direct_take && (!req_valid || (planned && last_beat) || switch_req);
+
+  always_comb begin
+    beat_bytes   = 13'd1 << req_now.size;
+    wrap_size    = 13'(req_now.beats) << req_now.size;
+    wrap_base    = {1'b0, req_now.address} & ~(wrap_size - 13'd1);
+    next_address = address_now;
+    tag_boundary = last_beat;
+    if (req_now.burst == AXI_BURST_INCR) begin
+      next_address = 12'(({1'b0, address_now} & ~(beat_bytes - 13'd1)) + beat_bytes);
+      tag_boundary = tag_boundary || next_address[11:7] != address_now[11:7];
+    end else if (req_now.burst == AXI_BURST_WRAP) begin
+      next_address = 12'({1'b0, address_now} + beat_bytes);
+      if ({1'b0, next_address} == wrap_base + wrap_size) begin
+        next_address = wrap_base[11:0];
+        tag_boundary = 1'b1;
+      end
+      tag_boundary = tag_boundary || next_address[11:7] != address_now[11:7];
+    end else begin
+      tag_boundary = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // TAG DECISION
+  // ===========================================================================
+  mode_e                      tag_mode;
+  logic  [               1:0] tag_resp;
+  logic                       tag_finish;
+  mode_e                      decide_mode;
+  logic  [               1:0] decide_resp;
+  logic                       decide_finish;
+  logic                       decide_timeout;
+  mode_e                      mode;
+  logic  [               1:0] mode_resp;
+  logic                       mode_finish;
+
+  // The table registers its answers, so it is asked one cycle ahead: for the
+  // tag about to become current, or for the next piece's tag once the current
+  // one has started and its fields are held here. A tag that follows a
+  // one-beat tag waits one cycle for its answer.
+  logic                       query_valid;
+  logic  [TAG_INDEX_BITS-1:0] queried_tag;
+  logic                       fields_valid;
+
+  always_comb begin
+    if (load) begin
+      query_tag = offer_first_tag;
+    end else if (!cur_valid) begin
+      query_tag = (piece_index == '0) ? busy_first_tag : link_to;
+    end else if (tag_active && look_valid && !held_pending) begin
+      query_tag = look_tag;
+    end else begin
+      query_tag = cur_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_valid <= 1'b0;
+      queried_tag <= '0;
+    end else begin
+      query_valid <= 1'b1;
+      queried_tag <= query_tag;
+    end
+  end
+
+  assign fields_valid = query_valid && queried_tag == cur_tag;
+
+  // A piece timed out by the walker answers SLVERR without touching the
+  // table, because its tag can be free and taken again by now.
+  always_comb begin
+    decide_mode    = MODE_WAIT;
+    decide_resp    = AXI_RESP_OKAY;
+    decide_finish  = 1'b0;
+    decide_timeout = 1'b0;
+    if (cur_valid) begin
+      if (cur_phantom || busy_walked) begin
+        decide_mode = MODE_ERROR;
+        decide_resp = AXI_RESP_SLVERR;
+      end else if (!fields_valid) begin
+        decide_mode = MODE_WAIT;
+      end else if (tag_complete) begin
+        decide_finish = 1'b1;
+        if (req_failed || drain_active) begin
+          decide_mode = MODE_ERROR;
+          decide_resp = AXI_RESP_SLVERR;
+        end else if (tag_status == CPL_SC) begin
+          decide_mode = MODE_DATA;
+        end else begin
+          decide_mode = MODE_ERROR;
+          decide_resp = (tag_is_config && (tag_status == CPL_UR || tag_status == CPL_CRS))
+                        ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+        end
+      end else if ((req_expired || req_failed || drain_active) && !timeout_busy) begin
+        decide_mode    = MODE_ERROR;
+        decide_resp    = AXI_RESP_SLVERR;
+        decide_timeout = 1'b1;
+      end
+    end
+  end
+
+  assign mode        = tag_active ? tag_mode : decide_mode;
+  assign mode_resp   = tag_active ? tag_resp : decide_resp;
+  assign mode_finish = tag_active ? tag_finish : decide_finish;
+
+  // ===========================================================================
+  // RING LINES FOR A DATA BEAT
+  // ===========================================================================
+  // The ring fields of a tag are held from its first beat on, because the
+  // table is asked for the next tag meanwhile.
+  typedef struct packed {
+    logic [12:0] base0;
+    logic [12:0] base1;
+    logic        split;
+    logic [4:0]  first_dw;
+    logic [5:0]  length;
+  } ring_fields_t;
+
+  ring_fields_t stored;
+  ring_fields_t held;
+  ring_fields_t held_now;
+  ring_lines_t  lines;
+
+  assign stored = '{
+          base0: tag_base0,
+          base1: tag_base1,
+          split: tag_split,
+          first_dw: tag_first_dw,
+          length: tag_length
+      };
+  assign held_now = held_pending ? stored : held;
+
+  always_comb begin
+    if (direct_beat) begin
+      lines = direct_held;
+    end else if (tag_active) begin
+      lines = ring_lines(
+        address_now[6],
+        held_now.base0,
+        held_now.base1,
+        held_now.split,
+        held_now.first_dw,
+        held_now.length
+      );
+    end else begin
+      lines = ring_lines(address_now[6], stored.base0, stored.base1, stored.split, stored.first_dw,
+                         stored.length);
+    end
+  end
+
+  // ===========================================================================
+  // PLANNER
+  // ===========================================================================
+  logic held_wait;
+
+  // After a direct load the later beats of the first tag wait for its fields.
+  assign held_wait = tag_active && held_pending && !fields_valid && !direct_beat;
+
+  // The second line of a beat is read on the credit taken by its first.
+  assign can_plan = req_valid && go && (credit_free || second_pending) && !held_wait &&
+                    (req_now.answer != ANSWER_TAGS || mode != MODE_WAIT);
+
+  // A beat enters the flight queue with its first ring read, so its data
+  // never arrives ahead of it even when the second read waits.
+  always_comb begin
+    ring_issue      = 1'b0;
+    ring_read.valid = 1'b0;
+    ring_read.line  = lines.line;
+    planned         = 1'b0;
+    plan_push       = 1'b0;
+    if (direct_want) begin
+      ring_read.valid = 1'b1;
+      ring_read.line  = direct_lines.line;
+    end else if (can_plan) begin
+      if (req_now.answer == ANSWER_TAGS && mode == MODE_DATA) begin
+        if (first_issued) begin
+          ring_read.valid = lines.two_lines;
+          ring_read.line  = lines.line + 9'd1;
+          ring_issue      = lines.two_lines && ring_read_ready;
+          planned         = !lines.two_lines || ring_read_ready;
+          plan_push       = 1'b1;
+        end else begin
+          ring_read.valid = 1'b1;
+          ring_read.line  = second_pending ? lines.line + 9'd1 : lines.line;
+          ring_issue      = ring_read_ready;
+          planned         = ring_read_ready && (second_pending || !lines.two_lines);
+          plan_push       = ring_read_ready && !second_pending;
+        end
+      end else begin
+        planned   = 1'b1;
+        plan_push = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    plan            = '0;
+    plan.id         = req_now.id;
+    plan.last       = last_beat;
+    plan.local_data = req_now.local_data;
+    plan.tag        = TAG_BITS'(cur_tag);
+    plan.two_lines  = lines.two_lines;
+    plan.shift      = lines.shift;
+    case (req_now.answer)
+      ANSWER_DECERR: begin
+        plan.source = SOURCE_ONES;
+        plan.resp   = AXI_RESP_DECERR;
+      end
+      ANSWER_SLVERR: begin
+        plan.source = SOURCE_ONES;
+        plan.resp   = AXI_RESP_SLVERR;
+      end
+      ANSWER_ALL_ONES: begin
+        plan.source = SOURCE_ONES;
+        plan.resp   = AXI_RESP_OKAY;
+      end
+      ANSWER_LOCAL: begin
+        plan.source = SOURCE_LOCAL;
+        plan.resp   = AXI_RESP_OKAY;
+      end
+      default: begin
+        plan.source = (mode == MODE_DATA) ? SOURCE_RING : SOURCE_ONES;
+        plan.resp   = (mode == MODE_DATA) ? AXI_RESP_OKAY : mode_resp;
+        plan.finish = tag_boundary && mode_finish;
+      end
+    endcase
+  end
+
+  assign order_pop = planned && req_now.answer == ANSWER_TAGS && tag_boundary;
+  assign retire_valid = planned && last_beat;
+
+  // A tag stops counting for its request at its first beat. It can be freed
+  // by a timeout there and taken again before the request passes it. A direct
+  // load passes its first tag in the cycle after the release.
+  assign pass_valid = direct_fill || (!tag_active && req_now.answer == ANSWER_TAGS &&
+                      (planned || ring_issue) && !cur_phantom && !busy_walked);
+  assign timeout_valid = can_plan && req_now.answer == ANSWER_TAGS && !tag_active && decide_timeout &&
+                         !cur_phantom;
+  assign timeout_tag = cur_tag;
+
+  // An expired request whose remaining pieces never got a tag tells the
+  // read path to finish it without TLPs, so its answer need not wait for tags.
+  assign abandon = req_valid && req_now.answer == ANSWER_TAGS && !cur_valid &&
+                   piece_index >= busy_taken && !busy_all_taken &&
+                   (req_expired || req_failed || drain_active);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid      <= 1'b0;
+      req_failed     <= 1'b0;
+      req_expired    <= 1'b0;
+      tag_active     <= 1'b0;
+      second_pending <= 1'b0;
+      beat_index     <= '0;
+      beat_address   <= '0;
+      req_slot       <= '0;
+      piece_index    <= '0;
+      cur_valid      <= 1'b0;
+      cur_phantom    <= 1'b0;
+      look_valid     <= 1'b0;
+      look_phantom   <= 1'b0;
+      look_tag       <= '0;
+      req            <= '0;
+      req_deadline   <= '0;
+      tag_mode       <= MODE_WAIT;
+      tag_resp       <= AXI_RESP_OKAY;
+      tag_finish     <= 1'b0;
+      held           <= '0;
+      direct_fill    <= 1'b0;
+      first_issued   <= 1'b0;
+      direct_beat    <= 1'b0;
+      direct_held    <= '0;
+      held_pending   <= 1'b0;
+    end else begin
+      if (direct_take) begin
+        req_expired <= 1'b0;
+      end else if (load) begin
+        req_expired <= offer_expired;
+      end else begin
+        req_expired <= req_valid && $signed(now - req_deadline) >= 0;
+      end
+      if (first_issued && can_plan) begin
+        second_pending <= lines.two_lines && !planned;
+      end else if (ring_issue && lines.two_lines && !second_pending) begin
+        second_pending <= 1'b1;
+      end else if (planned) begin
+        second_pending <= 1'b0;
+      end
+      if (timeout_valid || ring_fail) begin
+        req_failed <= 1'b1;
+      end
+      if (planned && req_now.answer == ANSWER_TAGS && tag_boundary) begin
+        tag_active <= 1'b0;
+      end else if (!tag_active && req_now.answer == ANSWER_TAGS && (planned || ring_issue)) begin
+        tag_active <= 1'b1;
+        tag_mode   <= decide_mode;
+        tag_resp   <= decide_resp;
+        tag_finish <= decide_finish;
+        held       <= stored;
+      end
+      if (held_pending && fields_valid) begin
+        held <= stored;
+      end
+      if (held_pending && (fields_valid || order_pop)) begin
+        held_pending <= 1'b0;
+      end
+      if (can_plan) begin
+        first_issued <= 1'b0;
+      end
+      if (planned) begin
+        direct_beat <= 1'b0;
+      end
+      direct_fill <= 1'b0;
+      if (direct_fill) begin
+        req          <= req_now;
+        beat_address <= address_now;
+      end
+      if (planned) begin
+        beat_index   <= beat_index + 9'd1;
+        beat_address <= next_address;
+        if (last_beat) begin
+          req_valid <= 1'b0;
+        end
+      end
+      if (load) begin
+        req_valid    <= 1'b1;
+        req_slot     <= offer_slot;
+        req          <= offer_ticket;
+        req_deadline <= offer_deadline;
+        req_failed   <= 1'b0;
+        beat_index   <= '0;
+        beat_address <= offer_ticket.address;
+      end
+
+      // straight from the release, with the first tag decided as data
+      if (direct_take) begin
+        req_valid      <= 1'b1;
+        req_slot       <= direct_slot;
+        req            <= '0;
+        req.id         <= direct_id;
+        req_deadline   <= direct_deadline;
+        req_failed     <= 1'b0;
+        beat_index     <= '0;
+        second_pending <= 1'b0;
+        tag_active     <= 1'b1;
+        tag_mode       <= MODE_DATA;
+        tag_resp       <= AXI_RESP_OKAY;
+        tag_finish     <= 1'b1;
+        direct_fill    <= 1'b1;
+        first_issued   <= ring_read_ready;
+        direct_beat    <= 1'b1;
+        direct_held    <= direct_lines;
+        held_pending   <= 1'b1;
+      end
+
+      // piece tags, the first one loaded with the request when already taken
+      if (direct_take) begin
+        piece_index <= '0;
+        cur_valid   <= 1'b1;
+        cur_phantom <= 1'b0;
+        look_valid  <= 1'b0;
+      end else if (load) begin
+        piece_index <= '0;
+        cur_valid   <= offer_first_valid;
+        cur_phantom <= offer_first_phantom;
+        look_valid  <= 1'b0;
+      end else if (order_pop) begin
+        piece_index <= piece_index + 9'd1;
+        cur_valid   <= look_valid;
+        cur_phantom <= look_phantom;
+        look_valid  <= 1'b0;
+      end else if (req_valid && !cur_valid && piece_index < busy_taken) begin
+        cur_valid   <= 1'b1;
+        cur_phantom <= piece_index >= busy_real;
+      end else if (req_valid && cur_valid && !look_valid && piece_index + 9'd1 < busy_taken) begin
+        look_valid   <= 1'b1;
+        look_phantom <= piece_index + 9'd1 >= busy_real;
+        look_tag     <= link_to;
+      end
+    end
+  end
+
+  // tag of the current piece
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_tag <= '0;
+    end else if (direct_take) begin
+      cur_tag <= direct_tag;
+    end else if (load) begin
+      cur_tag <= offer_first_tag;
+    end else if (order_pop) begin
+      if (look_valid) begin
+        cur_tag <= look_tag;
+      end
+    end else if (req_valid && !cur_valid && piece_index < busy_taken) begin
+      cur_tag <= (piece_index == '0) ? busy_first_tag : link_to;
+    end
+  end
+
+  // ===========================================================================
+  // ASSERTIONS
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic reset_seen;
+
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
+
+  // a current tag is named to the table before it is used
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !cur_valid && req_valid && piece_index < busy_taken && !load && !order_pop && !direct_take |=>
+      cur_valid && fields_valid);
+
+  // a direct load finds the planner free, and its first beat leaves in the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      direct_take |-> !req_valid || !started);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      direct_fill && first_issued |-> can_plan && plan_push && req_now.answer == ANSWER_TAGS);
+
+  // the held lines of a direct load are the ones the table gives for beat 0
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      direct_beat && fields_valid && beat_index == '0 |-> ring_lines(
+      address_now[6], stored.base0, stored.base1, stored.split, stored.first_dw, stored.length
+  ) == direct_held);
+
+  // a walked piece never reaches the table
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      busy_walked && cur_valid && !tag_active |-> !timeout_valid && !pass_valid && !ring_issue);
+`endif
+
+endmodule
