@@ -251,6 +251,9 @@ Where requests meet
      - Serialized in one tag pipeline. Exactly one response leaves. A
        completion that loses is discarded and logged as unexpected, and its
        tag stays quarantined until it has fully arrived or the link goes down.
+       A read is reported at its deadline and its tags are timed out in the
+       cycles after. A completion accepted in between is not logged, its data
+       is dropped and its tag freed, and the read is answered SLVERR.
    * - Containment against traffic in flight
      - Responses already given stand. Every request outstanding at the
        trigger, and every new one, gets SLVERR (all-ones data). Received TLPs

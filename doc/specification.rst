@@ -192,13 +192,15 @@ inside the same path.
 
 ``lrc_dl_rx`` hands a TLP's last beat and its verdict to ``lrc_rx_tl`` in the
 same cycle, so the check stage of ``lrc_rx_tl`` cannot run ahead of the
-verdict and costs one cycle of its own. The tag tracker pays for it. A
-one-tag read that waits in the answer planner reads its ring line in the
-cycle of the release that completes its tag, taking the line from the
-release, so RVALID rises three cycles after the release. A read of
-several tags, and a beat that spans two ring lines, take one cycle more. Any
-contention is outside the budget, including a completion whose tag is not the
-oldest of its AXI ID or that meets a busy R channel.
+verdict and costs one cycle of its own. The tag tracker pays for it. The
+release that completes the last tag of a read that is the oldest of its AXI ID
+loads that read into the answer planner at once and reads its first ring line
+in the same cycle, so RVALID rises three cycles after the release. This holds
+for a read of any number of tags and whichever of two AXI IDs completes first.
+A first beat that spans two ring lines takes one cycle more, because the ring
+is read one line at a time. Any contention is outside the budget, including a
+completion whose tag is not the oldest of its AXI ID, another read that is
+ready to answer, or a busy R channel.
 
 Resets
 ------
@@ -379,6 +381,13 @@ beats and the answer pipeline, that its last response beat leaves within the
 programmed timeout plus 64 cycles while the host holds RREADY and BREADY high.
 AR acceptance is paced so that the R beats owed to the host grow by at most
 one per cycle, and timeout answers are served oldest first.
+
+A read times out when its deadline passes while one of its tags has not
+completed. The timeout is reported to ``lrc_err``, and the tags of the read
+are timed out (quarantined when sent), in the cycles after the deadline,
+before the programmed timeout is due and whatever answers are queued ahead of
+the read on R. The SLVERR answer itself follows in answer order. A read whose
+tags have all completed by its deadline is answered with its data.
 
 The timeout and a late completion for the same tag are serialized in one tag
 pipeline, so exactly one response leaves. A request still queued in

@@ -12,8 +12,10 @@ Source files are listed in ``rtl/outbound/outbound.f``:
 
 - ``lrc_tag_tracker.sv``: time base, deadline offset, AXI response and status.
 - ``lrc_tag_table.sv``: tag pools, completion checks, releases, quarantine, ring accounting.
-- ``lrc_tag_order.sv``: read ticket slots, tag lists, oldest-ready pick.
-- ``lrc_tag_read.sv``: beat planner, ring reads, R output.
+- ``lrc_tag_order.sv``: read ticket slots, tag lists, oldest-ready pick, expiry reports and the tag walk, first-beat ring lines.
+- ``lrc_tag_read.sv``: read answer engine, joins the slots, the planner and the output, shares the timeout port.
+- ``lrc_tag_read_plan.sv``: beat planner, tag decisions, ring reads, direct load from a release.
+- ``lrc_tag_read_out.sv``: flight queue, beat assembly, bad ring lines, R output and beat credits.
 - ``lrc_tag_write.sv``: write ticket slots, early and completion B, write deadlines, park deadline.
 - ``lrc_id_order.sv``: free slots, per-ID lists, deadlines and age rows, shared by the read and write slots.
 
@@ -265,9 +267,9 @@ waiting ticket for the ready pick, the pick is held for one more cycle and
 then dropped as busy.
 
 The planner takes the oldest ready ticket. With none ready it holds the
-oldest first-of-ID ticket, so that a ticket that becomes ready there starts
-in the cycle its last tag completes. A held ticket that has not planned a beat
-gives way as soon as another ticket is ready. The planner serves one ticket
+oldest first-of-ID ticket. A held ticket that has not planned a beat gives
+way as soon as another ticket is ready, or to a direct load (see Pipeline and
+latency). The planner serves one ticket
 one beat per cycle, walks the beat addresses with the AXI rules and moves to
 the next tag at the same points where lrc_axi_out cut the pieces. The tag of
 the next piece is read from the chain one piece ahead. At the first beat of
@@ -289,6 +291,8 @@ each tag it decides:
      - all-ones, SLVERR
    * - not complete, and the request expired, failed or ``drain`` is set
      - all-ones, SLVERR, the tag times out
+   * - timed out by the expiry walk
+     - all-ones, SLVERR, the table is not touched
    * - phantom piece
      - all-ones, SLVERR
    * - not complete otherwise
@@ -367,13 +371,59 @@ Every ticket carries its acceptance cycle. A read expires at
 
   acceptance + timeout - 8 - beats
 
-so that its timeout is reported, and counted by lrc_err, before the timeout
+so that an uncontended read has sent its last beat by the time the timeout
 is due. The 8 cycles cover the pick and the planner, and one cycle is taken
-per R beat, so an uncontended read has sent its last beat by the time the
-timeout is due. The 64 cycles after it are left to the reads queued ahead.
-An expired read is ready, and ready reads are served oldest first. AR
-acceptance is paced, so each request's last beat leaves within the timeout
-plus 64 cycles of its acceptance while RREADY and BREADY stay high.
+per R beat. The 64 cycles after it are left to the reads queued ahead. An
+expired read is ready, and ready reads are served oldest first. AR acceptance
+is paced, so each request's last beat leaves within the timeout plus 64
+cycles of its acceptance while RREADY and BREADY stay high.
+
+The timeout itself is decided where the deadlines are kept, not when the
+planner reaches the read. Every cycle the read slots that have expired, answer
+from tags and still have a tag that is not complete are collected, and the
+lowest of them is reported (``ERR_CPL_TIMEOUT``) from a register, one per
+cycle. A read whose tags are all complete by its deadline is answered with its
+data and is not reported. In cycles after the deadline cycle d:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - step
+     - cycle
+   * - slot expired flag (lrc_id_order register)
+     - d + 1
+   * - ``ERR_CPL_TIMEOUT`` at the tracker output, k-th of reads due together
+     - d + 1 + k
+   * - first tag on the table's timeout port
+     - d + 3
+   * - ``quarantine_count`` raised for a sent tag
+     - d + 4
+
+Since d is 8 + beats cycles before the timeout is due, the report and the
+quarantine reach lrc_err before the timeout is due, whatever answers are queued
+ahead and whatever RREADY does.
+
+The tags of a reported read are timed out by a walk along its piece chain, one
+piece per cycle, starting in the cycle the slot is first due. Reads wait for
+the walk in slot order, so the tags of a read start n cycles later when n
+pieces are walked ahead of it. Every piece belongs either to the walk or to the
+planner. The walk takes every real piece that the planner has not yet decided
+(it skips pieces before the planner's current one, and the current one once it
+has its first beat), and the planner treats a piece the walk has passed, or
+takes in the same cycle, as timed out. It then answers SLVERR with all-ones
+and sends nothing to the table, because the walked tag may already be free and
+taken again. A walk that finds itself behind the planner jumps to the
+planner's own piece and takes its tags from the planner (current and next
+tag), because a tag the planner has passed may be free and taken again by
+another read, which rewrites its link. For the same reason the planner waits
+while the walk sits on the planner's undecided piece. The walk puts its tags
+on the table's read timeout port from a register, and the planner waits a
+cycle when it wants the port at the same time. A walk that reaches a read whose pieces are not all taken asks
+lrc_axi_out to finish it with phantom pieces (``read_abandon``) and waits for
+them. A tag that the planner times out itself (in drain, after a bad ring
+line, or on its own expiry check before the walk reaches it) follows the
+decision table above.
 
 A write of AWLEN + 1 beats expires at the earlier of
 
@@ -437,8 +487,8 @@ The timeout decision and a release of the same tag are taken in one cycle of
 the table, so the release sees the timeout and exactly one answer leaves. The
 release loses and is reported like a late one. A quarantined tag is never
 freed by time alone. ``ERR_CPL_TIMEOUT`` is raised once per timed-out read
-(when its first tag or phantom piece times out) and once per write whose
-deadline passes unanswered. lrc_err counts them for the timeout storm and can
+(at its expiry, as above) and once per write whose deadline passes
+unanswered. lrc_err counts them for the timeout storm and can
 compare ``quarantine_count`` against its own limit.
 
 A write whose W data cannot leave (posted credits withheld) is reported at its
@@ -467,13 +517,82 @@ records, the reservation and the free pointer.
 Pipeline and latency
 --------------------
 
-A read request that waits in the planner for the completion of its only tag
-starts its first beat in the release cycle. The completing release gives the
-ring position of the tag's first DW, so the planner reads that ring line at
-once instead of waiting a cycle for the slot to turn ready. The line returns
-two cycles later and the beat is registered on R in the cycle after. A
-request with more than one tag, or one that is not yet in the planner, waits
-for the slot to turn ready and takes a cycle more.
+The release that completes the last open tag of a read loads that read
+straight into the planner (a direct load), so its answer does not wait for the
+slot to turn ready and pass the three-step pick. The first R beat of a read
+always lies in the first piece of its first tag, because a piece is either the
+whole tag or ends at the 64-byte boundary. Each slot therefore keeps the ring
+line, the two-line flag and the shift of its first beat, taken from the
+release of that piece, together with a mark when a piece of the first tag is
+not SC or has EP. The first piece is recognized by its lower address, which
+must equal the low seven bits of the ticket's address, so a stale copy of
+another shape is never taken for it. The completing release finds its slot
+through the tag, and when it is the first piece itself the lines come from
+the release.
+
+A direct load is taken when:
+
+- the release completes the slot's last open tag, the slot is the oldest of its
+  AXI ID, answers from tags, has all its pieces and is neither expired nor
+  reported,
+- the release is SC without EP, and the first-beat lines are known and not
+  marked,
+- the planner is idle, or holds a ticket that has not started and is not
+  ready,
+- no other slot is ready or in the ready pick, so oldest-ready order holds,
+- a beat credit is free and ``drain`` is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - cycle
+     - step
+   * - r
+     - release; planner loaded with the slot, its first tag decided as data;
+       first ring line read; ticket fields register file read with the slot
+       (the offer is masked in r + 1)
+   * - r + 1
+     - ticket fields from the register file; first beat into the flight queue;
+       second ring line read if the beat spans two lines; first tag named to
+       the table
+   * - r + 2
+     - first line returns; the tag's ring fields arrive for the later beats
+   * - r + 3
+     - beat on R (RVALID)
+
+A first beat that spans two ring lines reads its second line in r + 1 and
+reaches R in r + 4, one cycle over the budget, because the ring gives one line
+per read. A ring port that is busy in r delays the first read by a cycle.
+Every other case (a ticket that is not first of its ID, or meets another ready
+ticket, a busy planner or a full R queue) waits for the slot to turn ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - path
+     - budget
+     - measured
+   * - AR handshake to first MRd beat offered
+     - 3 cycles
+     - 3
+   * - release of the last completion of a read to first RVALID, first beat on one ring line
+     - 3 cycles
+     - 3
+   * - the same, first beat on two ring lines
+     - 3 cycles
+     - 4
+   * - done event of a posted write to BVALID
+     - none
+     - 4
+
+Figures are from ``test_latency`` and ``test_b_rate_one_id``, and the release
+figures also from ``test_completion_to_r_one_line``, all in
+``dv/unit/outbound`` (run by ``make test``). That test sweeps reads of 4, 32,
+64, 128 and 256 bytes (one and two tags, split and whole completions) at five
+offsets, moves the ring position with filler reads, and completes the younger
+or the older of two reads on AXI IDs 0 and 1 first, with R idle.
 
 .. list-table::
    :header-rows: 1
@@ -498,10 +617,6 @@ for the slot to turn ready and takes a cycle more.
      - none
      - 4
 
-Figures are from ``test_latency`` and ``test_b_rate_one_id`` in
-``dv/unit/outbound`` (run by ``make test``). The two-line and several-tag
-cases are worked out from the pipeline, not measured.
-
 Decisions and limits
 --------------------
 
@@ -510,12 +625,16 @@ Decisions and limits
   pipeline (three cycles) can leave in either order, and a ready pick that
   waits for the planner keeps its place ahead of reads that become ready
   after it.
-- A read timeout is reported, and its tag quarantined, at the first beat of
-  its answer. With answers of other reads queued ahead of it, lrc_err can see
-  it up to the answer margin after it is due, which is later than the 16
-  cycles of containment. The trigger latency tests time out only reads that
-  meet no such queue. Reporting at the expiry itself would need the planner
-  to honour a timeout decided before it loads the read.
+- A read timeout is reported at its expiry and its tags are walked one per
+  cycle. Reads due in the same cycle report one per cycle and walk in slot
+  order, so with many multi-tag reads due together the last tags are
+  quarantined later than the first. Reads due together are limited by the AR
+  pacing, and each is due 8 + beats cycles before its timeout.
+- A read that expires with all its tags complete is answered with its data
+  and is not reported. A read reported at expiry answers SLVERR for every piece
+  the planner had not decided. A completion accepted between the report and
+  the walk's timeout of its tag completes the tag, which the timeout then
+  frees. Its data is dropped without an unexpected-completion report.
 - B is ordered per ID, oldest ready first, like R. A parked configuration or
   I/O write holds back only the later writes of its own ID until its
   completion or timeout. Ready times closer together than the two-step pick
@@ -532,9 +651,13 @@ Decisions and limits
   would close it.
 - A beat whose DWs span two ring lines takes two cycles, so R runs at half rate
   for data whose ring position is not aligned with its address.
-- The first beat is started in the release cycle only for a request with one
-  tag. A request with several tags turns ready through its slot a cycle later,
-  which is one cycle over the budget of 3.
+- The direct load puts the first ring line of a read in the release cycle,
+  but a first beat that spans two ring lines still takes one cycle over the
+  budget of 3. Closing it needs a second ring read port or a ring line read
+  before the release.
+- The direct load decides from the release (tag to slot, slot flags, first
+  beat lines) in the release cycle, next to the table's completion decision.
+  Its path into the ring read and the planner registers has not been timed.
 - A tag that follows a one-beat tag in the same burst waits one cycle for the
   table's registered answer.
 - Up to 64 read tickets and 32 write tickets are outstanding. lrc_axi_out then
@@ -632,6 +755,16 @@ Python model of the rules above.
      - EP on a whole tag and on the second piece of a split tag, every beat of the tag SLVERR with all-ones
    * - ``test_copy_for_reused_tag``
      - an old copy of a piece released after its tag was freed and taken by a read of the same shape (expected failure)
+   * - ``test_expiry_behind_queue_sent``
+     - 40 completed reads wait behind RREADY low while eight reads to a dead device, sent, reach their deadlines. Each timeout is reported by its AR plus the timeout, and the k-th tag is quarantined by the k-th due time. Then every answer is checked and the late completions end the quarantine
+   * - ``test_expiry_behind_queue_unsent``
+     - the same with the eight reads held in the NP queue, so their tags are cancelled instead
+   * - ``test_expiry_during_burst``
+     - dead reads of up to 64 beats on four IDs among live ones on four others, RREADY low half the time, so reads expire while the planner is inside them. One report per dead read, none after it was due, every answer as expected, the quarantine empty at the end
+   * - ``test_expiry_tags_reused``
+     - 4 KB reads whose upper half is answered after the timeout, among live reads of 1 to 64 beats, RREADY low half the time, so the tags run out and freed tags are taken again at once while reads expire with the planner inside them. Live reads get their data, one report per expiring read, the quarantine empty at the end, and the assertion that the walk only times out tags of the slot it walks holds
+   * - ``test_completion_to_r_one_line``
+     - the release-to-RVALID table above: 300 pairs of reads on IDs 0 and 1, at most 3 cycles where the first beat is on one ring line and at most 4 where it spans two
 
 Every test that ends before the timeout can pass also checks that no
 ``ERR_CPL_TIMEOUT`` was raised. B order within an ID is checked through the

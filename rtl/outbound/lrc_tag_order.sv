@@ -52,7 +52,11 @@ module lrc_tag_order
     input  logic         [     SLOT_BITS-1:0] busy_slot,
     input  logic         [               8:0] busy_piece,
     input  logic                              busy_decided,
+    input  logic                              busy_cur_valid,
+    input  logic                              busy_look_valid,
+    input  logic         [TAG_INDEX_BITS-1:0] busy_look_tag,
     output logic                              busy_walked,
+    output logic                              busy_walk_wait,
     output logic                              busy_ready,
     output logic                              busy_all_taken,
     output logic         [               8:0] busy_taken,
@@ -99,7 +103,7 @@ module lrc_tag_order
   axi_id_t [SLOTS-1:0] ids;
   logic [SLOTS-1:0][31:0] deadline;
   logic [SLOTS-1:0] all_taken;
-  logic [SLOTS-1:0] first_upper;  // the first beat lies in the upper half of its block
+  logic [6:0] first_lower[SLOTS];  // first byte inside its 128-byte block
   logic [8:0] taken[SLOTS];
   logic [8:0] real_pieces[SLOTS];
   logic [8:0] open_tags[SLOTS];
@@ -249,6 +253,7 @@ module lrc_tag_order
     if (accept) begin
       taken[tail]       <= '0;
       real_pieces[tail] <= '0;
+      first_lower[tail] <= ticket.address[6:0];
     end
     if (take_valid) begin
       taken[take_slot]       <= base_taken + 9'd1;
@@ -261,9 +266,8 @@ module lrc_tag_order
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      from_tags   <= '0;
-      all_taken   <= '0;
-      first_upper <= '0;
+      from_tags <= '0;
+      all_taken <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         open_tags[s] <= '0;
       end
@@ -274,9 +278,8 @@ module lrc_tag_order
       end
 
       if (accept) begin
-        from_tags[tail]   <= ticket.answer == ANSWER_TAGS;
-        all_taken[tail]   <= ticket.answer != ANSWER_TAGS;
-        first_upper[tail] <= ticket.address[6];
+        from_tags[tail] <= ticket.answer == ANSWER_TAGS;
+        all_taken[tail] <= ticket.answer != ANSWER_TAGS;
       end
       if (take_valid && sum_beats >= (accept ? ticket.beats : latest_target)) begin
         all_taken[take_slot] <= 1'b1;
@@ -438,7 +441,10 @@ module lrc_tag_order
 
   // WALK
   // A piece belongs to the walker unless the planner decided it already. The
-  // planner learns from busy_walked which pieces the walker took.
+  // planner learns from busy_walked which pieces the walker took. A walk that
+  // finds itself behind the planner continues from the planner's own piece
+  // and tags, because tags the planner has passed may be free and taken again,
+  // which rewrites their links.
   logic [8:0] walk_index;
   logic       walk_tag_valid;
   tag_t       walk_prev;
@@ -463,6 +469,11 @@ module lrc_tag_order
   assign busy_walked = busy_valid && (walked[busy_slot] ||
                        (walk_active && walk_slot == busy_slot &&
                         (busy_piece < walk_index || (walk_act && busy_piece == walk_index))));
+
+  // The planner waits while the walk sits on its piece, so that it never
+  // decides a piece from a link the walk may have seen rewritten.
+  assign busy_walk_wait = busy_valid && walk_active && walk_slot == busy_slot &&
+                          busy_piece == walk_index && !walk_act && !busy_decided;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -496,6 +507,11 @@ module lrc_tag_order
         walk_index     <= '0;
         walk_tag_valid <= real_pieces[wanted_slot] != '0;
         walk_tag       <= first_tag[wanted_slot];
+      end else if (walk_planner) begin
+        walk_index     <= busy_decided ? busy_piece + 9'd1 : busy_piece;
+        walk_prev      <= link_from;
+        walk_tag       <= busy_decided ? busy_look_tag : link_from;
+        walk_tag_valid <= busy_decided ? busy_look_valid : busy_cur_valid;
       end else if (walk_advance) begin
         walk_index <= walk_index + 9'd1;
         if (walk_real) begin
@@ -553,7 +569,7 @@ module lrc_tag_order
       if (release_valid && release_first_tag) begin
         if (!release_good) begin
           desc_bad[release_slot] <= 1'b1;
-        end else if (release_info.hdr.lower_address[6] == first_upper[release_slot]) begin
+        end else if (release_info.hdr.lower_address == first_lower[release_slot]) begin
           desc_valid[release_slot] <= 1'b1;
         end
       end
@@ -566,7 +582,7 @@ module lrc_tag_order
 
   always_ff @(posedge clk) begin
     if (release_valid && release_first_tag && release_good && !desc_valid[release_slot] &&
-        release_info.hdr.lower_address[6] == first_upper[release_slot]) begin
+        release_info.hdr.lower_address == first_lower[release_slot]) begin
       desc_lines[release_slot] <= release_lines;
     end
   end
@@ -580,7 +596,7 @@ module lrc_tag_order
   assign nothing_ready = (ready & idle_heads) == '0 && candidates[0] == '0 && ready_first == '0 &&
                          !(pick_valid && pick_ready);
   assign direct_first = complete_tag == first_tag[done_slot] &&
-                        release_info.hdr.lower_address[6] == first_upper[done_slot];
+                        release_info.hdr.lower_address == first_lower[done_slot];
   assign direct_lines_ok = direct_first || (desc_valid[done_slot] && !desc_bad[done_slot]);
   assign direct_valid = done_hit && complete_tag < tag_t'(NP_BASE) && release_good && direct_lines_ok &&
                         head[done_slot] && from_tags[done_slot] && all_taken[done_slot] &&
@@ -721,6 +737,14 @@ module lrc_tag_order
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       done_hit |-> open_tags[done_slot] != '0 || (take_real && take_slot == done_slot));
+
+  // the walk only times out tags of the slot it walks
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      walk_act |-> owned[walk_tag] && tag_slot[walk_tag] == walk_slot);
+
+  // one report per expired slot, and only for a slot answered from tags
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      due_found |-> live[due_slot] && from_tags[due_slot] && !reported[due_slot]);
 `endif
 
 endmodule

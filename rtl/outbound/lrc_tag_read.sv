@@ -90,6 +90,10 @@ module lrc_tag_read
   logic         [               8:0] busy_real;
   logic         [TAG_INDEX_BITS-1:0] busy_first_tag;
   logic                              busy_walked;
+  logic                              busy_walk_wait;
+  logic                              busy_cur_valid;
+  logic                              busy_look_valid;
+  logic         [TAG_INDEX_BITS-1:0] busy_look_tag;
   logic         [TAG_INDEX_BITS-1:0] cur_tag;
   logic         [TAG_INDEX_BITS-1:0] link_to;
   logic                              pass_valid;
@@ -141,7 +145,11 @@ module lrc_tag_read
       .busy_slot          (busy_slot),
       .busy_piece         (busy_piece),
       .busy_decided       (busy_decided),
+      .busy_cur_valid     (busy_cur_valid),
+      .busy_look_valid    (busy_look_valid),
+      .busy_look_tag      (busy_look_tag),
       .busy_walked        (busy_walked),
+      .busy_walk_wait     (busy_walk_wait),
       .busy_ready         (busy_ready),
       .busy_all_taken     (busy_all_taken),
       .busy_taken         (busy_taken),
@@ -200,12 +208,16 @@ module lrc_tag_read
       .req_slot           (busy_slot),
       .piece_index        (busy_piece),
       .tag_active         (busy_decided),
+      .cur_valid          (busy_cur_valid),
+      .look_valid         (busy_look_valid),
+      .look_tag           (busy_look_tag),
       .busy_ready         (busy_ready),
       .busy_all_taken     (busy_all_taken),
       .busy_taken         (busy_taken),
       .busy_real          (busy_real),
       .busy_first_tag     (busy_first_tag),
       .busy_walked        (busy_walked),
+      .busy_walk_wait     (busy_walk_wait),
       .link_to            (link_to),
       .cur_tag            (cur_tag),
       .pass_valid         (pass_valid),

@@ -37,12 +37,16 @@ module lrc_tag_read_plan
     output logic         [     SLOT_BITS-1:0] req_slot,
     output logic         [               8:0] piece_index,
     output logic                              tag_active,           // current piece decided
+    output logic                              cur_valid,
+    output logic                              look_valid,
+    output logic         [TAG_INDEX_BITS-1:0] look_tag,
     input  logic                              busy_ready,
     input  logic                              busy_all_taken,
     input  logic         [               8:0] busy_taken,
     input  logic         [               8:0] busy_real,
     input  logic         [TAG_INDEX_BITS-1:0] busy_first_tag,
     input  logic                              busy_walked,          // timed out at expiry
+    input  logic                              busy_walk_wait,
     input  logic         [TAG_INDEX_BITS-1:0] link_to,
     output logic         [TAG_INDEX_BITS-1:0] cur_tag,
     output logic                              pass_valid,
@@ -81,47 +85,44 @@ module lrc_tag_read_plan
   // ===========================================================================
   // verilator lint_off UNUSEDSIGNAL
   // The acceptance time is spent in the deadline.
-  read_ticket_t                      req;
-  read_ticket_t                      req_now;
+  read_ticket_t        req;
+  read_ticket_t        req_now;
   // verilator lint_on UNUSEDSIGNAL
-  logic         [              31:0] req_deadline;
-  logic                              req_expired;
-  logic                              req_failed;  // timed out or drained, the rest is SLVERR
-  logic         [               8:0] beat_index;
-  logic         [              11:0] beat_address;
-  logic         [              11:0] address_now;
-  logic         [              11:0] next_address;
-  logic         [              12:0] beat_bytes;
-  logic         [              12:0] wrap_size;
-  logic         [              12:0] wrap_base;
-  logic                              tag_boundary;
-  logic                              last_beat;
-  logic                              load;
-  logic                              started;
-  logic                              parked_ready;
-  logic                              switch_req;
-  logic                              go;
-  logic                              planned;
-  logic                              order_pop;
-  logic                              cur_valid;  // tag of the current piece known
-  logic                              cur_phantom;
-  logic                              look_valid;  // tag of the next piece known
-  logic                              look_phantom;
-  logic         [TAG_INDEX_BITS-1:0] look_tag;
-  logic                              second_pending;
-  logic                              ring_issue;
-  logic                              can_plan;
+  logic         [31:0] req_deadline;
+  logic                req_expired;
+  logic                req_failed;  // timed out or drained, the rest is SLVERR
+  logic         [ 8:0] beat_index;
+  logic         [11:0] beat_address;
+  logic         [11:0] address_now;
+  logic         [11:0] next_address;
+  logic         [12:0] beat_bytes;
+  logic         [12:0] wrap_size;
+  logic         [12:0] wrap_base;
+  logic                tag_boundary;
+  logic                last_beat;
+  logic                load;
+  logic                started;
+  logic                parked_ready;
+  logic                switch_req;
+  logic                go;
+  logic                planned;
+  logic                order_pop;
+  logic                cur_phantom;
+  logic                look_phantom;
+  logic                second_pending;
+  logic                ring_issue;
+  logic                can_plan;
 
   // DIRECT LOAD STATE
   // A direct load reads the first ring line in the release cycle. The ticket
   // fields come from the register file one cycle later (direct_fill), and the
   // tag's ring fields from the table one cycle after that (held_pending).
-  logic                              direct_want;
-  logic                              direct_fill;
-  logic                              first_issued;  // first line of the current beat already read
-  logic                              direct_beat;  // beat 0 of a direct load not yet planned
-  ring_lines_t                       direct_held;
-  logic                              held_pending;
+  logic                direct_want;
+  logic                direct_fill;
+  logic                first_issued;  // first line of the current beat already read
+  logic                direct_beat;  // beat 0 of a direct load not yet planned
+  ring_lines_t         direct_held;
+  logic                held_pending;
 
   always_comb begin
     req_now     = req;
@@ -223,7 +224,7 @@ module lrc_tag_read_plan
       if (cur_phantom || busy_walked) begin
         decide_mode = MODE_ERROR;
         decide_resp = AXI_RESP_SLVERR;
-      end else if (!fields_valid) begin
+      end else if (!fields_valid || busy_walk_wait) begin
         decide_mode = MODE_WAIT;
       end else if (tag_complete) begin
         decide_finish = 1'b1;
@@ -567,10 +568,25 @@ module lrc_tag_read_plan
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       direct_fill && first_issued |-> can_plan && plan_push && req_now.answer == ANSWER_TAGS);
 
-  // the held lines of a direct load are the ones the table gives for beat 0
+  // the lines of a direct load are the ones the table gives for beat 0
+  logic check_pending;
+  logic check_half;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_pending <= 1'b0;
+      check_half    <= 1'b0;
+    end else begin
+      check_pending <= direct_fill;
+      if (direct_fill) begin
+        check_half <= address_now[6];
+      end
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      direct_beat && fields_valid && beat_index == '0 |-> ring_lines(
-      address_now[6], stored.base0, stored.base1, stored.split, stored.first_dw, stored.length
+      check_pending && fields_valid |-> ring_lines(
+      check_half, stored.base0, stored.base1, stored.split, stored.first_dw, stored.length
   ) == direct_held);
 
   // a walked piece never reaches the table

@@ -1,3 +1,5 @@
+import re
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
@@ -212,3 +214,47 @@ async def completion_to_r(dut, two_line_limit):
 async def test_completion_to_r_one_line(dut):
     """Sizes 4 to 256 bytes, ring offsets, both ID orders: 3 cycles where the first beat is one ring line."""
     await completion_to_r(dut, two_line_limit=4)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_expiry_tags_reused(dut):
+    """4 KB reads whose upper half never answers in time exhaust the tags: freed tags are taken again at once.
+
+    The lower half of such a read completes and can be answered or consumed before the read expires,
+    so its tags are reused by other reads while the expiry walk still has the read to do. Live reads on
+    other IDs must get their data, and the walk must time out only tags of the read it walks.
+    """
+    timeout = 1500
+    tb = Tb(dut, seed=207, timeout=timeout, cpl_latency=(20, 60), bad_rate=0.0, duplicate_rate=0.0)
+    await tb.start()
+    probe = Probe(tb)
+    mixed_base = MEM32 + 0x30_0000
+    mixed_ids = {0, 1, 2, 3}
+    tb.slow_ranges = [(PCIE32 + 0x30_0000 + 0x1000 * k + 0x800, PCIE32 + 0x30_1000 + 0x1000 * k, timeout + 600)
+                      for k in range(16)]
+    for n in range(2500):
+        if tb.ar_source.count() < 2:
+            ident = tb.rng.randint(0, 7)
+            if ident in mixed_ids:
+                tb.read(mixed_base + 0x1000 * (n % 16), 64, ident, 6)
+            else:
+                beats = tb.rng.choice([1, 8, 64])
+                offset = 0x40 * tb.rng.randint(0, 3) if beats < 64 else 0
+                tb.read(MEM32 + 0x1000 * (n % 32) + offset, beats, ident, 6)
+        tb.r_pause(tb.rng.random() < 0.5)
+        await RisingEdge(dut.clk)
+    tb.r_pause(False)
+    await tb.drain_all(8 * timeout)
+    mixed = [ar for ar in tb.ar_log if ar["id"] in mixed_ids]
+    # beats of the mixed reads may be data or SLVERR, depending on what the planner reached first
+    tb.errors = [e for e in tb.errors if not re.search(r"\bid [0-3]\b", e)]
+    for r in tb.r_log:
+        if r["id"] not in mixed_ids:
+            tb.check(r["resp"] == OKAY, f"live ID {r['id']} answered {r['resp']}")
+    tb.check(len(mixed) >= 8, f"only {len(mixed)} reads with a dead half")
+    tb.check(len(probe.reports) == len(mixed), f"{len(probe.reports)} timeout reports for {len(mixed)} reads")
+    dut._log.info("%d reads with a dead half, %d reports, quarantine peak %d", len(mixed), len(probe.reports),
+                  tb.quarantine_max)
+    await tb.cycles(2 * timeout)
+    tb.check(int(dut.quarantine_count.value) == 0, f"{int(dut.quarantine_count.value)} tags still quarantined")
+    tb.finish()
