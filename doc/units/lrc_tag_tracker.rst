@@ -419,9 +419,9 @@ tag), because a tag the planner has passed may be free and taken again by
 another read, which rewrites its link. For the same reason the planner waits
 while the walk sits on the planner's undecided piece. The walk puts its tags
 on the table's read timeout port from a register, and the planner waits a
-cycle when it wants the port at the same time. A walk that reaches a read whose pieces are not all taken asks
-lrc_axi_out to finish it with phantom pieces (``read_abandon``) and waits for
-them. A tag that the planner times out itself (in drain, after a bad ring
+cycle when it wants the port at the same time. A walk that reaches a read
+whose pieces are not all taken asks lrc_axi_out to finish it with phantom
+pieces (``read_abandon``) and waits for them. A tag that the planner times out itself (in drain, after a bad ring
 line, or on its own expiry check before the walk reaches it) follows the
 decision table above.
 
