@@ -196,11 +196,11 @@ verdict and costs one cycle of its own. The tag tracker pays for it. The
 release that completes the last tag of a read that is the oldest of its AXI ID
 loads that read into the answer planner at once and reads its first ring line
 in the same cycle, so RVALID rises three cycles after the release. This holds
-for a read of any number of tags and whichever of two AXI IDs completes first.
-A first beat that spans two ring lines takes one cycle more, because the ring
-is read one line at a time. Any contention is outside the budget, including a
-completion whose tag is not the oldest of its AXI ID, another read that is
-ready to answer, or a busy R channel.
+for a read of any number of tags and whichever AXI ID completes first. A first
+beat that spans two ring lines takes one cycle more, because the ring is read
+one line at a time, and uses the spare. Any contention is outside the budget,
+including a completion whose tag is not the oldest of its AXI ID, another read
+that is ready to answer, or a busy R channel.
 
 Resets
 ------

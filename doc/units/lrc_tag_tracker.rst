@@ -562,8 +562,8 @@ A direct load is taken when:
      - beat on R (RVALID)
 
 A first beat that spans two ring lines reads its second line in r + 1 and
-reaches R in r + 4, one cycle over the budget, because the ring gives one line
-per read. A ring port that is busy in r delays the first read by a cycle.
+reaches R in r + 4, one cycle over the tracker's budget, because the ring gives
+one line per read. The spare cycle of the receive budget covers it. A ring port that is busy in r delays the first read by a cycle.
 Every other case (a ticket that is not first of its ID, or meets another ready
 ticket, a busy planner or a full R queue) waits for the slot to turn ready.
 
