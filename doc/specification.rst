@@ -192,13 +192,15 @@ inside the same path.
 
 ``lrc_dl_rx`` hands a TLP's last beat and its verdict to ``lrc_rx_tl`` in the
 same cycle, so the check stage of ``lrc_rx_tl`` cannot run ahead of the
-verdict and costs one cycle of its own. The tag tracker pays for it. A
-one-tag read that waits in the answer planner reads its ring line in the
-cycle of the release that completes its tag, taking the line from the
-release, so RVALID rises three cycles after the release. A read of
-several tags, and a beat that spans two ring lines, take one cycle more. Any
-contention is outside the budget, including a completion whose tag is not the
-oldest of its AXI ID or that meets a busy R channel.
+verdict and costs one cycle of its own. The tag tracker pays for it. The
+release that completes the last tag of a read that is the oldest of its AXI ID
+loads that read into the answer planner at once and reads its first ring line
+in the same cycle, so RVALID rises three cycles after the release. This holds
+for a read of any number of tags and whichever AXI ID completes first. A first
+beat that spans two ring lines takes one cycle more, because the ring is read
+one line at a time, and uses the spare. Any contention is outside the budget,
+including a completion whose tag is not the oldest of its AXI ID, another read
+that is ready to answer, or a busy R channel.
 
 Resets
 ------
@@ -380,6 +382,13 @@ programmed timeout plus 64 cycles while the host holds RREADY and BREADY high.
 AR acceptance is paced so that the R beats owed to the host grow by at most
 one per cycle, and timeout answers are served oldest first.
 
+A read times out when its deadline passes while one of its tags has not
+completed. The timeout is reported to ``lrc_err``, and the tags of the read
+are timed out (quarantined when sent), in the cycles after the deadline,
+before the programmed timeout is due and whatever answers are queued ahead of
+the read on R. The SLVERR answer itself follows in answer order. A read whose
+tags have all completed by its deadline is answered with its data.
+
 The completion timeout is at least 488 cycles, so that no deadline falls
 before the acceptance of its own request. The longest case is a 4 KB write of
 256 16-byte beats, which expires early by the 24 cycles of the answer
@@ -394,6 +403,18 @@ was sent stays quarantined until its completion has fully arrived or the link
 goes down. It is never reused on time alone, because a device may be late by
 more than one timeout period. Containment triggers when the number of
 quarantined tags reaches its limit.
+
+A completion carries no field that tells two lives of one tag apart, so the
+distance between two lives is kept by the order in which read tags are reused.
+A freed read tag joins the back of the free tag FIFO and is taken again only
+after every read tag that was free before it. With T of the 248 read tags in
+use when a tag is freed, at least 248 - T other read tags are taken before its
+next life starts. A tag is freed only when its completion has fully arrived,
+or after its quarantine ends the same way, so a completion for an old life can
+only be a second copy that a device sent. Such a copy is rejected when its
+length, lower address or byte count does not fit the new request, and is taken
+as data of the new request when it fits. The eight tags for I/O and
+configuration requests are picked from a bitmap and can be reused at once.
 
 Every accepted AW also has a deadline that runs until its B. A write whose
 data cannot be taken, because the device withholds posted credits and the P
