@@ -502,6 +502,7 @@ module lrc_order_formal
     logic [DEPTH-1:0] cpl_stamp;
     logic [IDS-1:0] id_limit;
     logic [CFG.ido_entries-1:0] table_match;
+    logic drain_idle;
   } checks_t;
 
   checks_t holds;
@@ -599,6 +600,9 @@ module lrc_order_formal
   for (genvar id = 0; id < IDS; id++) begin : g_id
     assign holds.id_limit[id] = id_ahead[id] <= unretired;
   end
+
+  // the unit registers the drain, which is held low here
+  assign holds.drain_idle = u_order.drain_q == '0;
 
   for (genvar entry = 0; entry < CFG.ido_entries; entry++) begin : g_table
     logic [1:0] table_id;

@@ -394,37 +394,59 @@ module lrc_cfg
     endcase
   end
 
+  // VENDOR CAPABILITY REQUEST
+  // The request to lrc_err is registered, so that no path runs from the APB
+  // and ECAM ports through this unit into lrc_err. Its read data comes back a
+  // cycle later than that of the registers here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vsec_request <= '0;
+    end else begin
+      vsec_request       <= access;
+      vsec_request.valid <= take && in_vsec;
+    end
+  end
+
   // ANSWER
+  // Every access is answered two cycles after it is taken, the vendor
+  // capability's included, so answers never meet and keep the access order.
   logic        answer_apb;
   logic        answer_ecam;
   logic        answer_vsec;
+  logic        answer_apb_q;
+  logic        answer_ecam_q;
+  logic        answer_vsec_q;
   logic [31:0] read_data;
+  logic [31:0] read_data_q;
   logic [31:0] answer_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      answer_apb  <= 1'b0;
-      answer_ecam <= 1'b0;
-      answer_vsec <= 1'b0;
-      read_data   <= '0;
+      answer_apb    <= 1'b0;
+      answer_ecam   <= 1'b0;
+      answer_vsec   <= 1'b0;
+      answer_apb_q  <= 1'b0;
+      answer_ecam_q <= 1'b0;
+      answer_vsec_q <= 1'b0;
+      read_data     <= '0;
+      read_data_q   <= '0;
     end else begin
-      answer_apb  <= take_apb;
-      answer_ecam <= take_ecam;
-      answer_vsec <= take && in_vsec;
+      answer_apb    <= take_apb;
+      answer_ecam   <= take_ecam;
+      answer_vsec   <= take && in_vsec;
+      answer_apb_q  <= answer_apb;
+      answer_ecam_q <= answer_ecam;
+      answer_vsec_q <= answer_vsec;
       if (take) read_data <= read_value;
+      read_data_q <= read_data;
     end
   end
 
-  assign answer_data       = answer_vsec ? vsec_rdata : read_data;
-  assign apb_answer.valid  = answer_apb;
-  assign apb_answer.rdata  = answer_data;
-  assign ecam_answer.valid = answer_ecam;
-  assign ecam_answer.rdata = answer_data;
-
-  always_comb begin
-    vsec_request       = access;
-    vsec_request.valid = take && in_vsec;
-  end
+  assign answer_data          = answer_vsec_q ? vsec_rdata : read_data_q;
+  assign apb_answer.valid     = answer_apb_q;
+  assign apb_answer.rdata     = answer_data;
+  assign ecam_answer.valid    = answer_ecam_q;
+  assign ecam_answer.rdata    = answer_data;
 
   // LINK REQUESTS
   assign link_retrain_req     = retrain_pulse;
@@ -549,7 +571,8 @@ module lrc_cfg
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(take_apb && take_ecam));
   a_one_answer :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(answer_apb && answer_ecam));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(answer_apb_q && answer_ecam_q));
   a_no_ready_in_reset :
   assert property (@(posedge clk) disable iff (!reset_seen) !active |-> !apb_ready && !ecam_ready);
   a_msi_stable :

@@ -109,18 +109,43 @@ module lrc_err
   endfunction
 
   // INPUT REGISTERS
+  // Link Disable from configuration space is registered too, so that no path
+  // runs from that port to link_disable_req.
   err_report_t  [NUM_REPORTERS-1:0] report_q;
   err_message_t                     message_q;
+  logic                             cfg_link_disable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_q  <= '0;
-      message_q <= '0;
+      report_q           <= '0;
+      message_q          <= '0;
+      cfg_link_disable_q <= 1'b0;
     end else begin
-      report_q  <= report;
-      message_q <= err_message;
+      report_q           <= report;
+      message_q          <= err_message;
+      cfg_link_disable_q <= cfg_link_disable;
     end
   end
+
+  // DRAIN AS SEEN BY THE UNITS
+  // Every unit registers the drain at its input, so its status flags answer
+  // the drain only from the second cycle on. drain_before counts the cycles
+  // the drain has been up, drain_after those since it fell, each up to two.
+  logic [1:0] drain_before;
+  logic [1:0] drain_after;
+  logic       drain_settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_before <= '0;
+      drain_after  <= '0;
+    end else begin
+      drain_before <= drain.drain ? {drain_before[0], 1'b1} : 2'b00;
+      drain_after  <= drain.drain ? 2'b11 : {drain_after[0], 1'b0};
+    end
+  end
+
+  assign drain_settled = drain_before[1];
 
   // ERROR CONTROL REGISTERS
   err_set_t       status;
@@ -358,11 +383,13 @@ module lrc_err
   // Tags held in quarantine count against the same threshold, because each
   // one is a timeout whose completion has still not arrived. Only the crossing
   // outside a drain triggers, because the drain itself leaves answered tags in
-  // quarantine until link_reset.
+  // quarantine until link_reset. The units register the drain, so the tracker
+  // clears its count up to two cycles after link_reset, and the crossing is
+  // ignored for as long.
   logic quarantine_full;
   logic quarantine_full_q;
 
-  assign quarantine_full = storm_threshold != 16'd0 && !drain.drain &&
+  assign quarantine_full = storm_threshold != 16'd0 && !drain.drain && drain_after == '0 &&
       quarantine_count >= storm_threshold;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -422,7 +449,8 @@ module lrc_err
   assign release_write = control_written[1];
   assign trigger = fatal_trigger || message_fatal || storm_trigger || software_trigger
       || write_stalled;
-  assign drain_done = drain_status.outbound_answered && drain_status.manager_idle && link_down_seen;
+  assign drain_done = drain_settled && drain_status.outbound_answered &&
+      drain_status.manager_idle && link_down_seen;
   assign hold = state != ST_RUN;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -495,7 +523,7 @@ module lrc_err
   assign drain.contain    = contain_active;
   assign drain.drain      = state == ST_DRAIN || state == ST_CONTAIN || state == ST_LINK_RESET;
   assign drain.link_reset = state == ST_LINK_RESET;
-  assign link_disable_req = hold || cfg_link_disable;
+  assign link_disable_req = hold || cfg_link_disable_q;
 
   // READ DATA
   logic [31:0] read_value;
@@ -551,7 +579,7 @@ module lrc_err
 
   a_link_reset_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drain.link_reset |-> $past(
-      drain_status.outbound_answered && drain_status.manager_idle && link_down_seen
+      drain_settled && drain_status.outbound_answered && drain_status.manager_idle && link_down_seen
   ));
   a_link_reset_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -8,35 +8,53 @@ module lrc_dl_rx
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG
     // verilator lint_on UNUSEDPARAM
 ) (
-    input  logic          clk,
+    input  logic                clk,
     // verilator lint_off SYNCASYNCNET
     // Assertions are disabled by rst_n, every flop resets asynchronously.
-    input  logic          rst_n,
+    input  logic                rst_n,
     // verilator lint_on SYNCASYNCNET
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the Ack latency limit is read.
-    input  settings_t     settings,
-    // verilator lint_on UNUSEDSIGNAL
-    // verilator lint_off UNUSEDSIGNAL
-    // Containment reaches this unit through drain, contain itself is not read.
-    input  drain_t        drain,
-    // verilator lint_on UNUSEDSIGNAL
+    input  settings_t           settings,
+    input  drain_t              drain,
     // link receive
-    input  logic          link_rx_valid,
-    input  link_beat_t    link_rx,
-    input  logic          link_up,
+    input  logic                link_rx_valid,
+    input  link_beat_t          link_rx,
+    input  logic                link_up,
     // data link state and DLLPs to send, to lrc_dl_tx
-    output dl_state_e     dl_state,
-    output dllp_request_t dllp_request,
-    output acknak_t       acknak_received,
+    output dl_state_e           dl_state,
+    output dllp_request_t       dllp_request,
+    output acknak_t             acknak_received,
     // credit limits granted by the device, to lrc_tx_tl
-    output fc_credits_t   tx_credit_limit,
+    output fc_credits_t         tx_credit_limit,
     // receive stream and verdicts, to lrc_rx_tl
-    output logic          rx_valid,
-    output rx_stream_t    rx_stream,
-    output rx_verdict_t   rx_verdict,
-    output err_report_t   err
+    output logic                rx_valid,
+    output rx_stream_t          rx_stream,
+    output rx_verdict_t         rx_verdict,
+    // completion lookups of the headers in the next rx_stream beat, to lrc_tag_tracker
+    output cpl_lookup_t   [2:0] cpl_lookup,
+    output err_report_t         err
 );
+
+  // ===========================================================================
+  // INPUT REGISTERS
+  // ===========================================================================
+  // Drain and settings are registered here first, so that no path runs from
+  // those ports through the unit. The drain acts a cycle after lrc_err raises
+  // it, as it does in every other unit.
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the Ack latency limit and the drain and link reset bits are read.
+  settings_t settings_q;
+  drain_t    drain_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settings_q <= '0;
+      drain_q    <= '0;
+    end else begin
+      settings_q <= settings;
+      drain_q    <= drain;
+    end
+  end
 
   // ===========================================================================
   // ACCEPTANCE
@@ -49,11 +67,11 @@ module lrc_dl_rx
   logic hold;
   logic restart;
 
-  assign link_clear = !link_up || drain.link_reset;
-  assign dllp_enable = !link_clear && !drain.drain && dl_state != DL_INACTIVE;
+  assign link_clear = !link_up || drain_q.link_reset;
+  assign dllp_enable = !link_clear && !drain_q.drain && dl_state != DL_INACTIVE;
   assign tlp_enable = dllp_enable && dl_state inside {DL_INIT2, DL_ACTIVE};
   assign restart = link_clear || dl_state == DL_INACTIVE;
-  assign hold = drain.drain || restart;
+  assign hold = drain_q.drain || restart;
 
   // ===========================================================================
   // FRAMING
@@ -117,7 +135,7 @@ module lrc_dl_rx
   lrc_dl_rx_check u_check (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .acknak_latency_limit(settings.acknak_latency_limit),
+      .acknak_latency_limit(settings_q.acknak_latency_limit),
       .hold                (hold),
       .restart             (restart),
       .stream_valid        (stream_valid),
@@ -134,14 +152,32 @@ module lrc_dl_rx
   );
 
   // ===========================================================================
+  // COMPLETION LOOKUPS
+  // ===========================================================================
+  // The check stage holds every beat a cycle for its verdict, and the tag
+  // tracker answers a lookup a cycle after it sees it. Lookups formed here,
+  // from the stream that enters the check stage, reach the tracker from a
+  // register and get their answer in the cycle lrc_rx_tl checks the beat.
+  // They follow the packet boundaries a cycle ahead of lrc_rx_tl, so they
+  // clear on the unregistered link_reset, which lrc_rx_tl acts on a cycle later.
+  lrc_rx_lookup u_lookup (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (drain.link_reset),
+      .rx_valid  (stream_valid),
+      .rx_stream (stream),
+      .cpl_lookup(cpl_lookup)
+  );
+
+  // ===========================================================================
   // DLLPS AND FLOW CONTROL
   // ===========================================================================
   lrc_dl_rx_dllp u_dllp (
       .clk            (clk),
       .rst_n          (rst_n),
       .link_up        (link_up),
-      .drain          (drain.drain),
-      .link_reset     (drain.link_reset),
+      .drain          (drain_q.drain),
+      .link_reset     (drain_q.link_reset),
       .dllp_end       (dllp_end),
       .tlp_good       (tlp_good),
       .dl_state       (dl_state),
@@ -194,7 +230,7 @@ module lrc_dl_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tlp_open_q <= 1'b0;
-    end else if (drain.link_reset || !link_up) begin
+    end else if (drain_q.link_reset || !link_up) begin
       tlp_open_q <= 1'b0;
     end else begin
       tlp_open_q <= tlp_open_d;
@@ -203,18 +239,18 @@ module lrc_dl_rx
 
   // a stop in slot 0 closes the open TLP or one started before it
   assert property (@(posedge clk)
-      disable iff (!rst_n || !reset_seen || drain.link_reset || !link_up)
+      disable iff (!rst_n || !reset_seen || drain_q.link_reset || !link_up)
       rx_valid && rx_stream.stop[0] && !tlp_open_q |-> rx_stream.start[0]
           && rx_stream.start_dw[0] < rx_stream.stop_dw[0]);
   assert property (@(posedge clk)
-      disable iff (!rst_n || !reset_seen || drain.link_reset || !link_up)
+      disable iff (!rst_n || !reset_seen || drain_q.link_reset || !link_up)
       rx_valid && rx_stream.start[0] && tlp_open_q |-> rx_stream.stop[0]
           && rx_stream.stop_dw[0] < rx_stream.start_dw[0]);
 
   // requests only while the link is up and not draining
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       dllp_request.acknak.valid |-> $past(
-      !drain.drain && link_up
+      !drain_q.drain && link_up
   ));
 `endif
 

@@ -39,13 +39,34 @@ module lrc_dl_tx
 
   typedef logic [POS_BITS-1:0] pos_t;
 
+  // ===========================================================================
+  // INPUT REGISTERS
+  // ===========================================================================
+  // Drain and settings are registered here first, so that no path runs from
+  // those ports through the unit. The drain acts a cycle after lrc_err raises
+  // it, as it does in every other unit.
+  settings_t settings_q;
+  drain_t    drain_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settings_q <= '0;
+      drain_q    <= '0;
+    end else begin
+      settings_q <= settings;
+      drain_q    <= drain;
+    end
+  end
+
   logic kill;
 
-  assign kill = drain.drain || drain.link_reset;
+  assign kill = drain_q.drain || drain_q.link_reset;
 
   // ===========================================================================
   // ECC INJECTION PULSES
   // ===========================================================================
+  // Taken from the port: the edge is registered here already, and the pulse
+  // reaches the arming flop of the RAM wrapper through two gates.
   ecc_inject_t replay_inject_level;
   ecc_inject_t index_inject_level;
   ecc_inject_t replay_inject;
@@ -148,7 +169,7 @@ module lrc_dl_tx
   ) u_buffer (
       .clk         (clk),
       .rst_n       (rst_n),
-      .link_reset  (drain.link_reset),
+      .link_reset  (drain_q.link_reset),
       .kill        (kill),
       .chunk_valid (chunk_valid),
       .chunk_data  (chunk_data),
@@ -188,8 +209,8 @@ module lrc_dl_tx
   ) u_replay (
       .clk             (clk),
       .rst_n           (rst_n),
-      .settings        (settings),
-      .drain           (drain),
+      .settings        (settings_q),
+      .drain           (drain_q),
       .dl_state        (dl_state),
       .acknak_received (acknak_received),
       .next_seq        (next_seq),
@@ -240,8 +261,8 @@ module lrc_dl_tx
   lrc_dl_tx_dllp u_dllp (
       .clk         (clk),
       .rst_n       (rst_n),
-      .link_reset  (drain.link_reset),
-      .settings    (settings),
+      .link_reset  (drain_q.link_reset),
+      .settings    (settings_q),
       .dl_state    (dl_state),
       .dllp_request(dllp_request),
       .rx_credits  (rx_credits),
@@ -258,7 +279,7 @@ module lrc_dl_tx
   ) u_pack (
       .clk          (clk),
       .rst_n        (rst_n),
-      .link_reset   (drain.link_reset),
+      .link_reset   (drain_q.link_reset),
       .kill         (kill),
       .tlp_enable   (dl_state == DL_ACTIVE),
       .slot_data    (slot_data),

@@ -13,7 +13,6 @@ module lrc_order
     // verilator lint_off UNUSEDSIGNAL
     // only the ordering enables and the MSI window are used here
     input  settings_t                       settings,
-    // containment itself is handled upstream through drain
     input  drain_t                          drain,
     // verilator lint_on UNUSEDSIGNAL
     // posted writes and device reads to lrc_axi_in
@@ -58,6 +57,25 @@ module lrc_order
     logic [15:0]    id;
     posted_number_t number;
   } ido_entry_t;
+
+  // ===========================================================================
+  // DRAIN REGISTER
+  // ===========================================================================
+  // The drain is registered here first, so that no path runs from the port
+  // through the unit. It acts a cycle after lrc_err raises it, as it does in
+  // every other unit.
+  // verilator lint_off UNUSEDSIGNAL
+  // containment itself is handled upstream through the drain
+  drain_t drain_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else begin
+      drain_q <= drain;
+    end
+  end
 
   // ===========================================================================
   // POSTED COUNTERS
@@ -151,11 +169,13 @@ module lrc_order
         if (use_ido && !replaced) begin
           if (slot == 1 && slot0_posted && same_id) begin
             arrival_stamp[slot].number = overall;
-          end else begin
+          end else if (table_hit[slot] != '0) begin
+            // Valid entries never share an ID, so at most one hit is set and
+            // the entry is picked with an AND-OR rather than a priority chain.
+            arrival_stamp[slot].number = '0;
             for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
-              if (table_hit[slot][entry]) begin
-                arrival_stamp[slot].number = entry_stamp[entry];
-              end
+              arrival_stamp[slot].number = arrival_stamp[slot].number |
+                  (entry_stamp[entry] & {POSTED_NUMBER_BITS{table_hit[slot][entry]}});
             end
           end
         end
@@ -168,7 +188,7 @@ module lrc_order
       ido_table <= '0;
       ido_replace <= '0;
       posted_arrived <= '0;
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       ido_table <= '0;
       ido_replace <= '0;
       posted_arrived <= '0;
@@ -210,7 +230,7 @@ module lrc_order
   always_comb begin
     write_load = 1'b0;
     intx_fire  = 1'b0;
-    if (posted_head_valid && !drain.drain) begin
+    if (posted_head_valid && !drain_q.drain) begin
       if (posted_is_intx) begin
         intx_fire = posted_all_retired;
       end else if (posted_is_msi) begin
@@ -231,10 +251,10 @@ module lrc_order
       intx_code <= '0;
       posted_left <= '0;
       posted_retired <= '0;
-    end else if (drain.drain || drain.link_reset) begin
+    end else if (drain_q.drain || drain_q.link_reset) begin
       write_valid <= 1'b0;
       intx_valid  <= 1'b0;
-      if (drain.link_reset) begin
+      if (drain_q.link_reset) begin
         posted_left <= '0;
         posted_retired <= '0;
       end
@@ -270,10 +290,10 @@ module lrc_order
   logic read_load;
   logic cpl_load;
 
-  assign read_load = np_head_valid && !drain.drain && (!read_valid || read_ready) && stamp_met(
+  assign read_load = np_head_valid && !drain_q.drain && (!read_valid || read_ready) && stamp_met(
       np_head_stamp, posted_retired, posted_arrived
   );
-  assign cpl_load = cpl_head_valid && !drain.drain && (!cpl_release_valid || cpl_release_ready) &&
+  assign cpl_load = cpl_head_valid && !drain_q.drain && (!cpl_release_valid || cpl_release_ready) &&
       stamp_met(
       cpl_head_stamp, posted_retired, posted_arrived
   );
@@ -284,7 +304,7 @@ module lrc_order
     if (!rst_n) begin
       read_valid <= 1'b0;
       cpl_release_valid <= 1'b0;
-    end else if (drain.drain || drain.link_reset) begin
+    end else if (drain_q.drain || drain_q.link_reset) begin
       read_valid <= 1'b0;
       cpl_release_valid <= 1'b0;
     end else begin
@@ -328,9 +348,9 @@ module lrc_order
   assign outstanding_now = posted_arrived - posted_retired;
 
   // retirements never pass what was handed on, nor hand-offs what arrived
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain_q.link_reset)
       (posted_left - posted_retired) <= outstanding_now);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain_q.link_reset)
       write_retire |-> posted_left != posted_retired);
 
   // the posted queue never holds more than the window can number
@@ -348,19 +368,28 @@ module lrc_order
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       arrival[1].valid |-> arrival[0].valid);
 
+  // valid table entries never share an ID, which the stamp pick relies on
+  for (genvar first = 0; first < TABLE_ENTRIES; first++) begin : g_unique_first
+    for (genvar second = first + 1; second < TABLE_ENTRIES; second++) begin : g_unique_second
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          ido_table[first].valid && ido_table[second].valid |->
+          ido_table[first].id != ido_table[second].id);
+    end
+  end
+
   // handshakes hold until accepted
   assert property (@(posedge clk)
-      disable iff (!rst_n || !reset_seen || drain.drain || drain.link_reset)
+      disable iff (!rst_n || !reset_seen || drain_q.drain || drain_q.link_reset)
       write_valid && !write_ready |=> write_valid && $stable(
       write_request
   ));
   assert property (@(posedge clk)
-      disable iff (!rst_n || !reset_seen || drain.drain || drain.link_reset)
+      disable iff (!rst_n || !reset_seen || drain_q.drain || drain_q.link_reset)
       read_valid && !read_ready |=> read_valid && $stable(
       read_request
   ));
   assert property (@(posedge clk)
-      disable iff (!rst_n || !reset_seen || drain.drain || drain.link_reset)
+      disable iff (!rst_n || !reset_seen || drain_q.drain || drain_q.link_reset)
       cpl_release_valid && !cpl_release_ready |=> cpl_release_valid && $stable(
       cpl_release
   ));

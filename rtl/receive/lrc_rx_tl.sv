@@ -16,8 +16,7 @@ module lrc_rx_tl
     input  logic                            rx_valid,
     input  rx_stream_t                      rx_stream,
     input  rx_verdict_t                     rx_verdict,
-    // completion checks in lrc_tag_tracker
-    output cpl_lookup_t      [         2:0] cpl_lookup,
+    // answers of lrc_tag_tracker to the lookups that lrc_dl_rx made for this beat
     input  cpl_match_t       [         2:0] cpl_match,
     // posted ring, read by lrc_axi_in
     input  line_read_t                      posted_ring_read,
@@ -60,8 +59,27 @@ module lrc_rx_tl
     input  logic                            order_idle
 );
 
+  // ===========================================================================
+  // INPUT REGISTERS
+  // ===========================================================================
+  // Drain and settings come from other units and are registered here first,
+  // so that no path runs from those ports through the unit. The drain acts a
+  // cycle after lrc_err raises it, as it does in every other unit.
+  drain_t    drain_q;
+  settings_t settings_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q    <= '0;
+      settings_q <= '0;
+    end else begin
+      drain_q    <= drain;
+      settings_q <= settings;
+    end
+  end
+
   logic flush;
-  assign flush = drain.drain || drain.link_reset;
+  assign flush = drain_q.drain || drain_q.link_reset;
 
   // ===========================================================================
   // DECODE STAGE
@@ -77,11 +95,10 @@ module lrc_rx_tl
   lrc_rx_parse u_parse (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (drain.link_reset),
+      .flush     (drain_q.link_reset),
       .rx_valid  (rx_valid),
       .rx_stream (rx_stream),
       .rx_verdict(rx_verdict),
-      .cpl_lookup(cpl_lookup),
       .beat_valid(beat_valid),
       .beat_data (beat_data),
       .segment   (segment),
@@ -105,9 +122,9 @@ module lrc_rx_tl
   lrc_rx_header u_header (
       .clk          (clk),
       .rst_n        (rst_n),
-      .settings     (settings),
+      .settings     (settings_q),
       .flush        (flush),
-      .link_reset   (drain.link_reset),
+      .link_reset   (drain_q.link_reset),
       .beat_valid   (beat_valid),
       .beat_data    (beat_data),
       .segment      (segment),
@@ -197,7 +214,7 @@ module lrc_rx_tl
 
     // The decisions below leave out the flush, which gates only what changes
     // state. Arrivals are dropped by the flush anyway, so it stays off their
-    // path from the drain input.
+    // path to lrc_order.
     assign rollback_live = check_valid && !carry_keeps &&
         (ring_hold[ring] || wr_pos != committed_pos);
     assign ring_rollback[ring] = rollback_live && !flush;
@@ -243,7 +260,7 @@ module lrc_rx_tl
         ring_wr_ptr[ring] <= '0;
         ring_committed_ptr[ring] <= '0;
         ring_hold[ring] <= 1'b0;
-      end else if (drain.link_reset) begin
+      end else if (drain_q.link_reset) begin
         ring_wr_ptr[ring] <= '0;
         ring_committed_ptr[ring] <= '0;
         ring_hold[ring] <= 1'b0;
@@ -265,7 +282,7 @@ module lrc_rx_tl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_free_ptr <= '0;
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       ring_free_ptr <= '0;
     end else begin
       ring_free_ptr[RING_POSTED] <= posted_ring_free_ptr;
@@ -357,7 +374,7 @@ module lrc_rx_tl
   ) u_posted_ring (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (drain.link_reset),
+      .flush        (drain_q.link_reset),
       .wr_valid     (write_valid[RING_POSTED]),
       .wr_data      (write_data[RING_POSTED]),
       .wr_count     (write_count[RING_POSTED]),
@@ -371,7 +388,7 @@ module lrc_rx_tl
       .rd_req       (posted_ring_read),
       .rd_ready     (posted_ring_read_ready),
       .rd_data      (posted_ring_data),
-      .inject       (settings.ecc_inject[RAM_POSTED_RING]),
+      .inject       (settings_q.ecc_inject[RAM_POSTED_RING]),
       .ecc          (posted_ring_ecc)
   );
 
@@ -380,7 +397,7 @@ module lrc_rx_tl
   ) u_cpl_ring (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (drain.link_reset),
+      .flush        (drain_q.link_reset),
       .wr_valid     (write_valid[RING_CPL]),
       .wr_data      (write_data[RING_CPL]),
       .wr_count     (write_count[RING_CPL]),
@@ -394,7 +411,7 @@ module lrc_rx_tl
       .rd_req       (cpl_ring_read),
       .rd_ready     (cpl_ring_read_ready),
       .rd_data      (cpl_ring_data),
-      .inject       (settings.ecc_inject[RAM_CPL_RING]),
+      .inject       (settings_q.ecc_inject[RAM_CPL_RING]),
       .ecc          (cpl_ring_ecc)
   );
 
@@ -461,7 +478,7 @@ module lrc_rx_tl
         item.hdr_wire = decoded[seg].hdr_wire;
         item.ring_pos = seg_ring_pos[seg];
         item.lane = decoded[seg].lane;
-        item.ecrc_check = decoded[seg].hdr.td && settings.ecrc_check_enable;
+        item.ecrc_check = decoded[seg].hdr.td && settings_q.ecrc_check_enable;
         item.err_valid = seg_err[seg];
         item.err_kind = seg_err_kind[seg];
         case (seg_action[seg])
@@ -569,8 +586,8 @@ module lrc_rx_tl
   ) u_store (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .settings            (settings),
-      .drain               (drain),
+      .settings            (settings_q),
+      .drain               (drain_q),
       .beat_valid          (check_valid && !flush),
       .event_next          (event_next),
       .cpl_push            (cpl_push),
@@ -633,7 +650,7 @@ module lrc_rx_tl
   logic link_reset_q;
 
   always_ff @(posedge clk) begin
-    link_reset_q <= drain.link_reset;
+    link_reset_q <= drain_q.link_reset;
   end
 
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring_check
@@ -651,7 +668,7 @@ module lrc_rx_tl
         ring_commit[ring] |-> base_span <= open_span);
     // the rings follow the copies here one cycle later and never refuse
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !ring_refused[ring]);
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset || link_reset_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain_q.link_reset || link_reset_q)
         applied_wr_ptr[ring] == $past(
         ring_wr_ptr[ring]
     ) && applied_committed_ptr[ring] == $past(

@@ -397,6 +397,7 @@ module lrc_top
       .rx_valid       (rx_valid),
       .rx_stream      (rx_stream),
       .rx_verdict     (rx_verdict),
+      .cpl_lookup     (cpl_lookup),
       .err            (err_report[4])
   );
 
@@ -414,7 +415,6 @@ module lrc_top
       .rx_valid              (rx_valid),
       .rx_stream             (rx_stream),
       .rx_verdict            (rx_verdict),
-      .cpl_lookup            (cpl_lookup),
       .cpl_match             (cpl_match),
       .posted_ring_read      (posted_ring_read),
       .posted_ring_read_ready(posted_ring_read_ready),

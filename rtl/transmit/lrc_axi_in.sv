@@ -56,6 +56,22 @@ module lrc_axi_in
 );
 
   // ===========================================================================
+  // DRAIN REGISTER
+  // ===========================================================================
+  // The drain is registered here first, so that no path runs from the port
+  // through the unit to the ready outputs. It acts a cycle after lrc_err
+  // raises it, as it does in every other unit.
+  drain_t drain_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else begin
+      drain_q <= drain;
+    end
+  end
+
+  // ===========================================================================
   // POSTED WRITES
   // ===========================================================================
   logic      aw_valid;
@@ -77,7 +93,7 @@ module lrc_axi_in
       .clk                   (clk),
       .rst_n                 (rst_n),
       .strict_posted         (settings.strict_posted),
-      .drain                 (drain),
+      .drain                 (drain_q),
       .write_valid           (write_valid),
       .write_ready           (write_ready),
       .write_request         (write_request),
@@ -123,7 +139,7 @@ module lrc_axi_in
   ) u_read (
       .clk             (clk),
       .rst_n           (rst_n),
-      .drain           (drain),
+      .drain           (drain_q),
       .inject          (settings.ecc_inject[RAM_READ_BUFFER]),
       .read_valid      (read_valid),
       .read_ready      (read_ready),
@@ -154,7 +170,7 @@ module lrc_axi_in
   lrc_axi_in_cpl u_cpl (
       .clk         (clk),
       .rst_n       (rst_n),
-      .flush       (drain.drain || drain.link_reset),
+      .flush       (drain_q.drain || drain_q.link_reset),
       .max_payload (settings.max_payload),
       .completer_id(settings.requester_id),
       .piece_valid (piece_valid),
@@ -235,7 +251,7 @@ module lrc_axi_in
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bursts_owed <= '0;
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       bursts_owed <= '0;
     end else begin
       bursts_owed <= bursts_owed + 16'(aw_valid && m_axi_resp.aw_ready) -

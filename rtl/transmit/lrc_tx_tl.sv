@@ -85,9 +85,28 @@ module lrc_tx_tl
     logic                  release_slot;
   } cpl_entry_t;
 
+  // ===========================================================================
+  // DRAIN REGISTER
+  // ===========================================================================
+  // The drain is registered here first, so that no path runs from the port
+  // through the unit to the ready outputs. It acts a cycle after lrc_err
+  // raises it, as it does in every other unit.
+  // verilator lint_off UNUSEDSIGNAL
+  // contain is not read here
+  drain_t drain_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else begin
+      drain_q <= drain;
+    end
+  end
+
   logic flush;
   logic running;  // low in reset, so that no input is accepted
-  assign flush = drain.drain || drain.link_reset;
+  assign flush = drain_q.drain || drain_q.link_reset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,7 +379,7 @@ module lrc_tx_tl
       limit[FC_P]   <= tx_credit_limit.p;
       limit[FC_NP]  <= tx_credit_limit.np;
       limit[FC_CPL] <= tx_credit_limit.cpl;
-      if (drain.link_reset) begin
+      if (drain_q.link_reset) begin
         hdr_consumed  <= '0;
         data_consumed <= '0;
       end else begin

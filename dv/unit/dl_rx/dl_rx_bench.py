@@ -19,6 +19,7 @@ class Bench:
         self.dut = dut
         self.model = DlRxModel()
         self.ctrl = Control(ack_limit=ack_limit)
+        self.ctrl_q = Control()     # drain and settings as registered at the unit input
         self.queue = deque()
         self.expected = Expected(credits={name: [0, 0, 0, 0] for name in CLASSES})
         self.cycle = 0
@@ -39,6 +40,7 @@ class Bench:
         for _ in range(5):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
+        self.ctrl_q = Control(**vars(self.ctrl))
 
     async def reset(self, cycles=3):
         """Pulse rst_n in mid-traffic; the model restarts from reset values."""
@@ -51,6 +53,7 @@ class Bench:
             self.cycle += 1
         self.dut.rst_n.value = 1
         self.model = DlRxModel()
+        self.ctrl_q = Control(**vars(self.ctrl))
         self.expected = Expected(credits={name: [0, 0, 0, 0] for name in CLASSES})
 
     def _drive_control(self):
@@ -159,7 +162,10 @@ class Bench:
             self.sent.append(self.cycle)
         self._drive(beat)
         self._drive_control()
-        self.expected = self.model.step(beat, self.ctrl)
+        seen = Control(link_up=self.ctrl.link_up, drain=self.ctrl_q.drain,
+                       link_reset=self.ctrl_q.link_reset, ack_limit=self.ctrl_q.ack_limit)
+        self.expected = self.model.step(beat, seen)
+        self.ctrl_q = Control(**vars(self.ctrl))
 
     async def run(self, cycles):
         for _ in range(cycles):

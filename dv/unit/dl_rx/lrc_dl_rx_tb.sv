@@ -52,16 +52,20 @@ module lrc_dl_rx_tb
     output logic [ 17:0] err_set
 );
 
-  settings_t     settings;
-  drain_t        drain_bus;
-  link_beat_t    link_rx;
-  dl_state_e     state;
-  dllp_request_t dllp_request;
-  acknak_t       acknak_received;
-  fc_credits_t   tx_credit_limit;
-  rx_stream_t    rx_stream;
-  rx_verdict_t   rx_verdict;
-  err_report_t   err;
+  settings_t           settings;
+  drain_t              drain_bus;
+  link_beat_t          link_rx;
+  dl_state_e           state;
+  dllp_request_t       dllp_request;
+  acknak_t             acknak_received;
+  fc_credits_t         tx_credit_limit;
+  rx_stream_t          rx_stream;
+  rx_verdict_t         rx_verdict;
+  // verilator lint_off UNUSEDSIGNAL
+  // lookups are checked with lrc_rx_tl in the receive testbench
+  cpl_lookup_t   [2:0] cpl_lookup;
+  // verilator lint_on UNUSEDSIGNAL
+  err_report_t         err;
 
   always_comb begin
     settings = '0;
@@ -94,6 +98,7 @@ module lrc_dl_rx_tb
       .rx_valid       (out_valid),
       .rx_stream      (rx_stream),
       .rx_verdict     (rx_verdict),
+      .cpl_lookup     (cpl_lookup),
       .err            (err)
   );
 

@@ -17,6 +17,9 @@ SOURCES = [
     "rtl/dl_rx/lrc_dl_rx_frame.sv",
     "rtl/dl_rx/lrc_dl_rx_check.sv",
     "rtl/dl_rx/lrc_dl_rx_dllp.sv",
+    "rtl/receive/lrc_receive_pkg.sv",
+    "rtl/receive/lrc_rx_segments.sv",
+    "rtl/receive/lrc_rx_lookup.sv",
     "rtl/dl_rx/lrc_dl_rx.sv",
     "dv/unit/dl_rx/lrc_dl_rx_tb.sv",
 ]

@@ -87,10 +87,13 @@ class Bench:
         dut.np_data.value = 16
         dut.tx_ready.value = 1
         dut.rst_n.value = 0
-        for _ in range(5):
+        # The first edge only applies the reset: before it the flops, the
+        # registered drain among them, hold their random initial values.
+        for edge in range(5):
             await RisingEdge(dut.clk)
-            assert int(dut.tlp_ready.value) == 0, "tlp_ready asserted in reset"
-            assert int(dut.tx_valid.value) == 0, "link_tx_valid asserted in reset"
+            if edge > 0:
+                assert int(dut.tlp_ready.value) == 0, "tlp_ready asserted in reset"
+                assert int(dut.tx_valid.value) == 0, "link_tx_valid asserted in reset"
         dut.rst_n.value = 1
         await FallingEdge(dut.clk)
 
@@ -598,6 +601,9 @@ async def test_replay_ecc(dut):
     await bench.run(1)
     dut.link_reset.value = 0
     dut.drain.value = 0
+    # lrc_tx_tl registers the drain as this unit does, so it offers TLPs again
+    # a cycle after the drain falls
+    await bench.run(1)
     bench.reset_model([])
     bench.acks_enabled = True
     bench.add(mixed(rng, 30))

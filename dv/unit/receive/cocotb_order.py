@@ -369,6 +369,8 @@ async def test_drain_and_link_reset(dut):
     # the receive queues are flushed by lrc_rx_tl under drain
     for name in ("posted_head_valid", "np_head_valid", "cpl_head_valid", "arrival_valid"):
         getattr(dut, name).value = 0
+    # the unit registers the drain at its input
+    await RisingEdge(dut.clk)
     await RisingEdge(dut.clk)
     for _ in range(10):
         await FallingEdge(dut.clk)
@@ -378,6 +380,7 @@ async def test_drain_and_link_reset(dut):
     await RisingEdge(dut.clk)
     dut.drain_link_reset.value = 0
     dut.drain_drain.value = 0
+    await RisingEdge(dut.clk)
     await RisingEdge(dut.clk)
     await ReadOnly()
     assert value(dut.order_idle) == 1

@@ -16,6 +16,7 @@ from rx_model import (credits_needed, Tlp, Packet, Settings, pack, expect_all, G
 RING_DWS = 8192
 PTR_MASK = (1 << 14) - 1
 WATCHDOG = 40000
+DL_RX_STAGE = 1  # the testbench register that stands in for the lrc_dl_rx check stage
 
 
 def value(signal):
@@ -576,7 +577,7 @@ async def test_completion_latency(dut):
         if value(dut.cpl_release_valid):
             break
         await FallingEdge(dut.clk)
-    assert cycle == 4, f"completion released {cycle} cycles after its verdict beat"
+    assert cycle == 4 + DL_RX_STAGE, f"completion released {cycle} cycles after its verdict beat"
     await bench.wait_idle()
     bench.check(expect_all([Packet(cpld(random.Random(7), 5, 4))], settings, {5}), credits=False)
 
@@ -608,6 +609,8 @@ async def test_drain_and_link_reset(dut):
     await FallingEdge(dut.clk)
     dut.drain_link_reset.value = 0
     dut.drain_drain.value = 0
+    # the unit registers the drain at its input
+    await FallingEdge(dut.clk)
     await ReadOnly()
     assert value(dut.credit_p_hdr) == P_HDR and value(dut.credit_p_data) == P_DATA
     assert value(dut.credit_np_hdr) == NP_HDR and value(dut.credit_np_data) == NP_DATA

@@ -104,6 +104,9 @@ module lrc_receive_tb
   drain_t                            drain;
   rx_stream_t                        rx_stream;
   rx_verdict_t                       rx_verdict;
+  logic                              stage_valid;
+  rx_stream_t                        stage_stream;
+  rx_verdict_t                       stage_verdict;
   cpl_lookup_t      [           2:0] cpl_lookup;
   cpl_match_t       [           2:0] cpl_match;
   line_read_t                        posted_ring_read;
@@ -216,15 +219,38 @@ module lrc_receive_tb
     err_message_source = err_message.source_id;
   end
 
+  // Completion lookups are formed a beat ahead, as in lrc_dl_rx, whose check
+  // stage is stood in for by one register.
+  lrc_rx_lookup u_lookup (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (drain_link_reset),
+      .rx_valid  (rx_valid),
+      .rx_stream (rx_stream),
+      .cpl_lookup(cpl_lookup)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= rx_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_stream  <= rx_stream;
+    stage_verdict <= rx_verdict;
+  end
+
   lrc_rx_tl u_rx_tl (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .settings              (settings),
       .drain                 (drain),
-      .rx_valid              (rx_valid),
-      .rx_stream             (rx_stream),
-      .rx_verdict            (rx_verdict),
-      .cpl_lookup            (cpl_lookup),
+      .rx_valid              (stage_valid),
+      .rx_stream             (stage_stream),
+      .rx_verdict            (stage_verdict),
       .cpl_match             (cpl_match),
       .posted_ring_read      (posted_ring_read),
       .posted_ring_read_ready(posted_read_ready),

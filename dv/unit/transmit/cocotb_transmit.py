@@ -285,6 +285,9 @@ async def posted_progress_timer(dut):
     await env.cycles(1)
     dut.drain_link_reset.value = 0
     dut.drain_drain.value = 0
+    # lrc_axi_out registers the drain as this unit does, so it sends again a
+    # cycle after the drain falls
+    await env.cycles(1)
     assert not env.sink.tlps
     env.limits["p"] = [1, 1]
     env.p.queue.append(Tlp(env.posted_write(0x3000, 1), b"abcd", "p"))
@@ -928,6 +931,9 @@ async def drain_with_output_stalled(dut):
     await env.cycles(1)
     dut.drain_link_reset.value = 0
     dut.drain_drain.value = 0
+    # lrc_axi_out registers the drain as this unit does, so it sends again a
+    # cycle after the drain falls
+    await env.cycles(1)
     env.sink.busy = 1.0
     env.sink.current = None
     sent = len(env.sink.tlps)
