@@ -175,7 +175,7 @@ inside the same path.
      - spare, held for a second stage of read piece generation
      - 1
    * - Last beat of a one-beat completion on ``link_rx`` to first RVALID
-     - ``lrc_dl_rx``
+     - ``lrc_dl_rx``, with the completion lookup of each header
      - 4
    * -
      - ``lrc_rx_tl``: header checks, commit and arrival, ring line write
@@ -192,7 +192,10 @@ inside the same path.
 
 ``lrc_dl_rx`` hands a TLP's last beat and its verdict to ``lrc_rx_tl`` in the
 same cycle, so the check stage of ``lrc_rx_tl`` cannot run ahead of the
-verdict and costs one cycle of its own. The tag tracker pays for it. A
+verdict and costs one cycle of its own. The tag tracker pays for it.
+``lrc_dl_rx`` forms the completion lookups of a beat while the beat waits for
+its verdict and sends them to the tag tracker from a register, so the answer
+meets the beat in the check stage of ``lrc_rx_tl`` at no cost in cycles. A
 one-tag read that waits in the answer planner reads its ring line in the
 cycle of the release that completes its tag, taking the line from the
 release, so RVALID rises three cycles after the release. A read of
@@ -468,7 +471,10 @@ Containment triggers on any unmasked fatal error, on a received ERR_FATAL, on a
 completion timeout storm (a programmed number of timeouts within a programmed
 window), on the AW deadline or P-head progress timer, on the quarantine limit,
 or by software. Within 16 cycles of the detecting event ``lrc_err`` sets the
-containment status and asserts ``link_disable_req``. Then:
+containment status and asserts ``link_disable_req``, and raises the drain in
+the same cycle. Every unit registers the drain at its input and acts on it one
+cycle later. A request accepted in that cycle is outstanding at the trigger
+and is answered by the drain like any other. Then:
 
 - ``lrc_dl_rx`` drops every packet. ``lrc_rx_tl``, ``lrc_order`` and
   ``lrc_axi_in`` drop what is queued.
@@ -481,7 +487,9 @@ containment status and asserts ``link_disable_req``. Then:
 
 The drain is complete when every outbound AXI request has been answered and
 its response accepted, the AXI manager has nothing outstanding, and the LTSSM
-has reported the link down after the disable request. Release is a register
+has reported the link down after the disable request. ``lrc_err`` reads the
+status flags of the units only once the drain has been up for two cycles, so
+that every unit has seen it. Release is a register
 write, and it is refused until the drain is complete. Release returns tags,
 quarantine, credits, sequence numbers, the replay buffer and the ordering
 counters to their reset values and drops the disable request, so the link

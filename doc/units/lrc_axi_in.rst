@@ -194,7 +194,10 @@ slots freed. Earlier pieces were already sent normally.
 Drain
 -----
 
-Under ``drain.drain`` no device request is accepted and no device write or
+``drain`` is registered at the unit input, so the unit acts on a drain one
+cycle after lrc_err raises it, like every other unit, and no path runs from
+the port to the ready outputs. Under ``drain.drain`` no device request is
+accepted and no device write or
 read issues. Queued device writes without an AW are dropped, one per cycle. An
 AW or AR already valid stays valid until accepted, and every W burst already
 owed is sent in full with WSTRB zero and no ring reads. B and R are collected,

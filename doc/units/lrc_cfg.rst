@@ -21,11 +21,13 @@ accesses at once.
 - A write takes effect at the end of the cycle that takes it. A read returns
   the value before any write of the same cycle, which cannot happen because
   only one access is taken.
-- The answer (``valid`` with ``rdata``) comes in the cycle after the access
-  is taken, for reads and writes alike. Write answers carry zero.
-- DW indices from 0x040 upward go to ``lrc_err`` as ``vsec_request`` in the
-  cycle they are taken. ``lrc_err`` registers its read data, so both answers
-  have the same one-cycle latency.
+- The answer (``valid`` with ``rdata``) comes two cycles after the access is
+  taken, for reads and writes alike. Write answers carry zero.
+- DW indices from 0x040 upward go to ``lrc_err`` as ``vsec_request`` from a
+  register, in the cycle after they are taken, so that no path runs from the
+  APB or ECAM request through this unit into ``lrc_err``. ``lrc_err``
+  registers its read data, and every other answer waits one more cycle, so
+  all answers have the same two-cycle latency and never meet.
 - Both ready outputs stay low while ``rst_n`` is asserted and in the first
   cycle after it.
 
@@ -42,7 +44,7 @@ Port                   Dir    Type              Description
 clk, rst_n             in     logic             core clock, asynchronous active-low reset
 ecam_request           in     cfg_access_t      ECAM access to the root port's own space
 ecam_ready             out    logic             the ECAM access is taken this cycle
-ecam_answer            out    cfg_answer_t      answer, one cycle after the access
+ecam_answer            out    cfg_answer_t      answer, two cycles after the access
 intx_valid, intx_code  in     logic, [7:0]      Assert_INTx or Deassert_INTx from lrc_order
 link_up                in     logic             LTSSM reports the link up
 link_state, dl_state   in     enums             LTSSM and DL state for Link Status
@@ -54,7 +56,7 @@ msi_request            out    msi_request_t     the root port's own MSI, to lrc_
 msi_ready              in     logic             lrc_axi_in takes the MSI
 apb_request            in     cfg_access_t      configuration access from lrc_regs
 apb_ready              out    logic             the APB access is taken this cycle
-apb_answer             out    cfg_answer_t      answer, one cycle after the access
+apb_answer             out    cfg_answer_t      answer, two cycles after the access
 cfg_settings           out    settings_t        configuration fields of the settings, registered
 vsec_request           out    cfg_access_t      access to the vendor capability, to lrc_err
 vsec_rdata             in     [31:0]            read data from lrc_err, one cycle later

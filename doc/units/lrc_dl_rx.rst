@@ -30,6 +30,9 @@ The source files are listed in ``rtl/dl_rx/dl_rx.f``.
    * - ``lrc_dl_rx_pkg.sv``
      - unit-internal types and constants
 
+The completion lookups are formed by ``lrc_rx_lookup`` and ``lrc_rx_segments``
+from ``rtl/receive``, which lrc_rx_tl uses to split the same beats.
+
 Ports
 -----
 
@@ -75,6 +78,9 @@ Every output is driven from flops, with no combinational path from an input.
    * - ``rx_verdict``
      - out
      - ``valid[i]`` equals ``rx_stream.stop[i]``, ``kind[i]`` is the verdict of that TLP
+   * - ``cpl_lookup``
+     - out
+     - completion headers that complete in the beat on ``rx_stream``, slot 0 first, to lrc_tag_tracker
    * - ``err``
      - out
      - ERR_BAD_TLP, ERR_BAD_DLLP and ERR_RECEIVER events, no header log
@@ -104,7 +110,8 @@ verdict always rides with the stream beat that carries its LCRC DW.
      - Lanes fold the beat. DLLP CRC-16 checked.
    * - 3
      - Lane results compared, sequence check, verdicts, ACK/NAK request. DLLPs
-       applied to the state machine and credits. Outputs registered.
+       applied to the state machine and credits. Completion lookups of the
+       beat formed. Outputs registered.
 
 Stage 0 works directly on the input port, so it holds only the marker decode,
 a 16:1 mux of the 12-bit sequence number and the mask compares. The rest of the
@@ -112,6 +119,16 @@ STP token is read in stage 1 from the registered beat. The 12-bit sequence arith
 (``NEXT_RCV_SEQ`` minus one, plus one, and the distance of each slot) is formed
 from the register in parallel, so the verdict chain after the 32-bit LCRC compare
 only selects.
+
+The beat waits in stage 3 for its verdicts and meets no logic there, so the
+completion lookups of lrc_rx_tl are formed in that cycle and leave from a
+register with the beat. lrc_tag_tracker answers them in the cycle that
+lrc_rx_tl checks the beat (see lrc_rx_tl). The lookups follow packet
+boundaries one beat ahead of lrc_rx_tl and clear on the unregistered
+``link_reset``, which lrc_rx_tl acts on a cycle later.
+
+``drain`` and ``settings`` are registered at the unit input, so the unit acts
+on a drain one cycle after lrc_err raises it, like every other unit.
 
 Packets in a beat
 -----------------

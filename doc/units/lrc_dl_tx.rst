@@ -325,7 +325,10 @@ no rule for a replay buffer that cannot be read, and we settle it as follows:
 Drain and link reset
 --------------------
 
-While ``drain.drain`` is high the input accepts and drops every beat, and the
+``drain`` and ``settings`` are registered at the unit input, so the unit acts
+on a drain one cycle after lrc_err raises it, like every other unit, and a
+register value one cycle after it is written. While ``drain.drain`` is high
+the input accepts and drops every beat, and the
 frame stage, stream buffer, descriptor queue, walker and replay sequence are
 cleared. A TLP that the packer was sending is cut off at the last beat issued.
 Beats already in the pipeline still leave under ``link_tx_ready``. DLLPs keep

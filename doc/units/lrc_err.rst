@@ -98,7 +98,8 @@ State        Outputs and exit
 ============ ====================================================================
 RESET_HOLD   disable request high, no drain. Left for RUN once the LTSSM reports
              link down after the request
-RUN          disable request follows Link Control Link Disable. Link up falling
+RUN          disable request follows Link Control Link Disable, registered at the
+             input so that no path runs from that port to the request. Link up falling
              goes to DRAIN, a trigger goes to CONTAIN
 DRAIN        ``drain.drain`` and the disable request high. Left for LINK_RESET
              when the drain is complete
@@ -108,8 +109,11 @@ LINK_RESET   one cycle of ``drain.link_reset``, drain and disable request still
              high. Then RUN, so the disable request drops in the next cycle
 ============ ====================================================================
 
-The drain is complete when ``outbound_answered`` and ``manager_idle`` are
-both high and the LTSSM has reported link down (``link_up`` low with link
+Every unit registers ``drain`` at its input and acts on it one cycle later,
+so the status flags from the units are read only once the drain has been high
+for two cycles. The drain is complete when the drain has been high that long,
+``outbound_answered`` and ``manager_idle`` are both high and the LTSSM has
+reported link down (``link_up`` low with link
 state down or disabled) in a cycle after the disable request was already
 asserted. A report that came before the request does not count, so the
 LTSSM must acknowledge this request. ``transmit_empty`` and
@@ -127,15 +131,19 @@ A containment trigger is any of:
   straddles two windows can need up to twice the threshold), with zero in
   STORM_THRESHOLD disabling it,
 - STORM_THRESHOLD or more tags held in quarantine by ``lrc_tag_tracker``
-  (timed-out tags whose completion has not arrived), also reported as a storm,
+  (timed-out tags whose completion has not arrived), also reported as a storm.
+  Only the crossing outside a drain counts, and not in the two cycles after a
+  drain, because the tracker sees ``link_reset`` a cycle late and clears its
+  count a cycle after that,
 - ``write_stalled`` from ``lrc_tag_tracker``: an AW deadline passed while the
   write's data could not leave, recorded as CAUSE_DEADLINE,
 - a write of TRIGGER to CONTAIN_CONTROL.
 
 A trigger in any state but CONTAIN goes to CONTAIN. ``drain.contain`` and the
 disable request are high two cycles after the cycle the report, message or
-timeout is presented at the ports (three cycles after the APB setup phase
-of a software trigger), against the 16 cycles allowed. The trigger cause
+timeout is presented at the ports (four cycles after the APB setup phase
+of a software trigger, because lrc_cfg registers the request), against the
+16 cycles allowed. The trigger cause
 bits record every trigger until a release is accepted.
 
 A release write while the drain is incomplete, or in the same cycle as a new

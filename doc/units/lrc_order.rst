@@ -46,8 +46,12 @@ number.
 Stamps are formed from the registered table and counters, so the table
 update of the cycle is not on the stamp path. The effect of a posted arrival
 in slot 0 on slot 1 (the next number, a refreshed entry of the same ID, or the
-entry it replaces) is worked out beside the lookup. The path from ``arrival``
-to ``arrival_stamp`` is therefore a 16-bit ID compare and a few selects.
+entry it replaces) is worked out beside the lookup. Valid entries never share
+an ID (an assertion checks it), so the hit entry is picked with an AND-OR
+instead of a priority chain. The path from ``arrival`` to ``arrival_stamp`` is
+therefore a 16-bit ID compare and a few selects. It runs from lrc_rx_tl
+through this unit and back within one cycle, and the SDC gives its four ports
+their own budgets (see the synthesis notes).
 
 A stamp is met when it is not in the window of numbers that arrived but have
 not retired: ``stamp - retired`` is zero or larger than ``arrived - retired``.
@@ -157,7 +161,9 @@ head in cycle n+1, on the port in cycle n+2.
 Drain
 -----
 
-While ``drain.drain`` is high no head is popped and every output register is
+``drain`` is registered at the unit input, so the unit acts on a drain one
+cycle after lrc_err raises it, like every other unit. While ``drain.drain`` is
+high no head is popped and every output register is
 cleared. lrc_rx_tl flushes its queues at the same time. ``link_reset`` zeroes
 the three counters and clears the table, so numbering restarts at 1.
 

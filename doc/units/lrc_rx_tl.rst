@@ -12,7 +12,9 @@ and the receive credits to lrc_dl_tx.
 Source files are listed in ``rtl/receive/receive.f``:
 
 - ``lrc_receive_pkg.sv``: types shared with lrc_order (arrivals, stamps, queue entries).
-- ``lrc_rx_parse.sv``: decode stage, header gathering, completion lookups, ECRC lanes.
+- ``lrc_rx_segments.sv``: split of a beat into its TLPs and header gathering, shared with lrc_dl_rx.
+- ``lrc_rx_lookup.sv``: completion lookups, instantiated in lrc_dl_rx.
+- ``lrc_rx_parse.sv``: decode stage, ECRC lanes.
 - ``lrc_rx_header.sv``: check stage, header decode and checks, credit checks, payload placement.
 - ``lrc_rx_check.sv``: header checks of one TLP.
 - ``lrc_rx_tl.sv``: top, commit stage, ring write stage, rings, arrivals.
@@ -33,8 +35,8 @@ We run five stages, each one cycle long.
    * - decode
      - Splits the beat into the TLP carried from the previous beat and the two
        that may start in it, pairs stops and verdicts with them, gathers the
-       header DWs (holding a straddling header), drives ``cpl_lookup`` for every
-       completion header that completes, and feeds the ECRC lanes.
+       header DWs (holding a straddling header), numbers the completion
+       headers that complete in the beat, and feeds the ECRC lanes.
    * - check
      - Decodes the headers, normalizes the byte enables of memory reads with
        TH set, runs the header checks, takes ``cpl_match``, checks the
@@ -55,15 +57,17 @@ We run five stages, each one cycle long.
 Every stage is registered. A completion is in the completion queue, visible
 to lrc_order, three cycles after the beat that carries its verdict, and on
 ``cpl_release`` one cycle later. ``test_completion_latency`` checks the four
-cycles. Posted and non-posted entries become visible one cycle later than
-completions, because they wait for the ECRC result.
+cycles, plus the one register of its testbench that stands in for the check
+stage of lrc_dl_rx. Posted and non-posted entries become visible one cycle
+later than completions, because they wait for the ECRC result.
 
 The stream and its verdicts reach the unit in the same cycle, so the check
 stage adds one cycle between the verdict beat and ``cpl_release``. The tag
-lookup of lrc_tag_tracker starts from ``cpl_lookup`` in the decode stage and
-still covers that cycle, so the top-level test ``latency_cpl_to_r`` measures
-the same latencies with and without the stage. Hiding the stage inside this
-unit would need lrc_dl_rx to hand the stream over a cycle before its verdicts.
+lookup of lrc_tag_tracker covers that cycle. lrc_dl_rx forms the lookups of a
+beat while the beat waits in its check stage for the LCRC verdict, and sends
+them from a register in the cycle the beat enters this unit. ``cpl_match``
+comes back in the cycle the check stage runs. The lookup therefore has a
+register on both sides of the tracker and costs no cycle.
 
 The ring write of a beat lands one cycle after its commit decision. Its
 completions reach lrc_tag_tracker one cycle after that, so the data is in the
@@ -81,9 +85,13 @@ from Fmt) is in it. A TLP that stops before its header is complete is
 malformed.
 
 Completion lookups are packed from ``cpl_lookup[0]`` in arrival order and are
-made when the header completes, before the verdict. ``cpl_match`` is taken
-one cycle later. The tag tracker must therefore not change tag state on a
-lookup. A TLP with a bad verdict is dropped whatever its match says.
+made when the header completes, before the verdict. The decode stage numbers
+the completion headers in the same order, so each TLP finds its answer in
+``cpl_match`` by that number. lrc_dl_rx and this unit split the beats with the
+same module (``lrc_rx_segments``), one beat apart, and both clear at
+``link_reset`` (lrc_dl_rx on the unregistered one). The tag tracker must not
+change tag state on a lookup. A TLP with a bad verdict is dropped whatever its
+match says.
 
 Three CRC lanes compute the ECRC, and the TLP with arrival number n uses lane
 n mod 3. Each lane runs over the TLP DWs including the digest, and the TLP
@@ -362,12 +370,9 @@ Ports
    * - ``rx_valid``, ``rx_stream``, ``rx_verdict``
      - in
      - receive stream from lrc_dl_rx, verdict in the slot of each stop
-   * - ``cpl_lookup``
-     - out
-     - up to three completion headers a cycle, slot 0 first
    * - ``cpl_match``
      - in
-     - result of each lookup, one cycle later
+     - result of each lookup that lrc_dl_rx made for the beat in the decode stage, slot 0 first
    * - ``posted_ring_read``, ``posted_ring_read_ready``, ``posted_ring_data``
      - in/out/out
      - line read of the posted ring for lrc_axi_in, data ``RAM_READ_LATENCY`` cycles later
@@ -419,6 +424,9 @@ Ports
 
 Drain
 -----
+
+``drain`` and ``settings`` are registered at the unit input, so the unit acts
+on the drain one cycle after lrc_err raises it, like every other unit.
 
 While ``drain.drain`` is high the stream is ignored, the TLP in progress is
 forgotten, every queue is flushed and no UR/CA completion is offered. The

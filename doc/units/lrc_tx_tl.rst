@@ -255,8 +255,10 @@ fatal at its default severity, so lrc_err starts containment, and the drain
 then answers the blocked AXI writes. The timer restarts whenever the head
 leaves or its credits fit.
 
-Under ``drain.drain`` every queue, the payload FIFO and the output queue are
-flushed, every ready is high, and input is dropped. ``tlp_valid`` falls in the
+``drain`` is registered at the unit input, so the unit acts on a drain one
+cycle after lrc_err raises it, like every other unit, and no path runs from
+the port to the ready outputs. Under ``drain.drain`` every queue, the payload
+FIFO and the output queue are flushed, every ready is high, and input is dropped. ``tlp_valid`` falls in the
 first drain cycle even in the middle of a TLP or while ``tlp_ready`` is low,
 because lrc_dl_tx discards its own state in the same drain. Nothing is released
 to lrc_axi_in, which resets its slots at ``link_reset``.
