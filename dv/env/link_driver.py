@@ -91,6 +91,9 @@ class LinkDriver:
 
                 # A beat sent while the link is down never reaches the device.
                 if self.ltssm.core.link_up:
+                    # a drain for containment cuts the packet being sent, and
+                    # the next packet may follow while the link is still up
+                    self.model.unpacker.cut_allowed = bool(signal_bit(dut.link_disable_req))
                     try:
                         self.model.receive_beat(beat)
                     except LinkProtocolError as error:

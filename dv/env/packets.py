@@ -245,6 +245,8 @@ class Unpacker:
         self.current_dllp = False
         self.current_first = 0
         self.beats = 0
+        self.cut_allowed = False   # the peer may cut a packet short (drain under link disable)
+        self.cuts = 0
 
     def push(self, beat):
         """Return the packets that end in this beat as Packet objects."""
@@ -268,6 +270,9 @@ class Unpacker:
         done = []
         for index in range(DW_PER_BEAT):
             if index in starts:
+                if self.current is not None and self.cut_allowed:
+                    self.current = None
+                    self.cuts += 1
                 if self.current is not None:
                     raise LinkProtocolError(f"{self.name}: start on DW {index} inside a packet")
                 self.current = []
