@@ -40,18 +40,127 @@ Flow
    * - Clock
      - ``core_clock`` on ``clk``, 1876 ps
    * - Input delay
-     - 938 ps maximum, 20 ps minimum, on every input except ``rst_n``
+     - 938 ps maximum, 20 ps minimum, on every input except ``rst_n``, unless
+       the port has a budget of its own below
    * - Output delay
-     - 938 ps maximum, 20 ps minimum, on every output
+     - 938 ps maximum, 20 ps minimum, on every output, unless the port has a
+       budget of its own below
    * - False path
      - from ``rst_n``, which is asynchronous and synchronized by
        ``lrc_rst_sync``
 
-The same SDC is applied to each unit alone. Half a cycle on each side leaves
-no time at all for a path that runs from a unit input to a unit output without
-a register, so such paths fail in the unit's own run. They are judged in the
-full design, where the unit ports are internal nets. A unit whose only
-failures are of this kind is marked ``ports only``.
+The same SDC is applied to each unit alone, and layout will read it unit by
+unit. Half a cycle on each side leaves no time for a path that runs from a
+unit input to a unit output without a register, and little for a deep path
+that starts or ends at a port. The units therefore register the drain at
+their inputs (and ``lrc_dl_tx``, ``lrc_dl_rx`` and ``lrc_rx_tl`` their
+settings), ``lrc_dl_rx`` sends the completion lookups from a register, and
+``lrc_cfg`` sends the vendor capability request from one.
+
+A net between two units that still cannot be split half and half gets its own
+budget. The SDC picks the design by the name that ``current_design`` returns
+and gives each such port a maximum delay, with its reason in a comment. The
+driver's output delay and the receiver's input delay on one net add up to at
+most 1876 ps. Every minimum delay stays at 20 ps. ``lrc_top`` keeps the
+defaults, because its unit ports are internal nets. The splits were taken from
+the unit runs, because the full design has no timing yet.
+
+.. list-table:: Unit port budgets (maximum delays in ps)
+   :header-rows: 1
+   :widths: 26 22 22 30
+
+   * - Net
+     - Driver, output delay
+     - Receiver, input delay
+     - Reason
+   * - ``settings``
+     - ``lrc_regs``, 1501
+     - every other unit, 375
+     - driven from registers, changed only by software
+   * - ``cfg_request`` to ``apb_request``
+     - ``lrc_regs``, 1501
+     - ``lrc_cfg``, 375
+     - driven from a register
+   * - ``vsec_request``
+     - ``lrc_cfg``, 1501
+     - ``lrc_err``, 375
+     - driven from a register
+   * - ``vsec_rdata``
+     - ``lrc_err``, 1501
+     - ``lrc_cfg``, 375
+     - driven from a register
+   * - ``rx_valid``, ``rx_stream``, ``rx_verdict``
+     - ``lrc_dl_rx``, 1501
+     - ``lrc_rx_tl``, 375
+     - check stage registers of ``lrc_dl_rx``
+   * - ``cpl_lookup``
+     - ``lrc_dl_rx``, 1501
+     - ``lrc_tag_tracker``, 375
+     - lookup register of ``lrc_dl_rx``
+   * - ``dl_state``, ``dllp_request``, ``acknak_received``,
+       ``tx_credit_limit``
+     - ``lrc_dl_rx``, 1501
+     - ``lrc_dl_tx``, ``lrc_tx_tl``, ``lrc_cfg``, ``lrc_regs``, 375
+     - output registers of ``lrc_dl_rx``
+   * - ``msi_request``
+     - ``lrc_cfg``, 1501
+     - ``lrc_axi_in``, 375
+     - driven from a register
+   * - ``read_buffer_read``
+     - ``lrc_tx_tl``, 1501
+     - ``lrc_axi_in``, 375
+     - issue stage registers
+   * - ``dma_cpl_valid``, ``dma_cpl``
+     - ``lrc_axi_in``, 1501
+     - ``lrc_tx_tl``, 375
+     - driven from registers
+   * - ``cpl_request_valid``
+     - ``lrc_rx_tl``, 1501
+     - ``lrc_tx_tl``, 375
+     - head valid of the reject queue
+   * - ``cpl_match``
+     - ``lrc_tag_tracker``, 876
+     - ``lrc_rx_tl``, 1000
+     - lookup register, register file read and compares in the tracker,
+       714 ps to the check stage registers of ``lrc_rx_tl``
+   * - ``posted_ring_read_ready``, ``cpl_ring_read_ready``
+     - ``lrc_rx_tl``, 400
+     - ``lrc_axi_in``, ``lrc_tag_tracker``, 1476
+     - formed from the write stage of the ring (1448 ps), only registered by
+       the reader
+   * - ``receive_empty``
+     - ``lrc_rx_tl``, 290
+     - ``lrc_err`` (``drain_status``), 938
+     - not read by ``lrc_err``, and ``order_idle`` runs on to it (641 ps)
+   * - ``posted_head_valid``, ``posted_head``
+     - ``lrc_rx_tl``, 976
+     - ``lrc_order``, 900
+     - queue head (826 ps), popped in the same cycle
+   * - ``np_head_valid``, ``np_head``, ``np_head_stamp``
+     - ``lrc_rx_tl``, 1426
+     - ``lrc_order``, 450
+     - queue head (365 ps), popped in the same cycle
+   * - ``cpl_head_valid``, ``cpl_head``, ``cpl_head_stamp``
+     - ``lrc_rx_tl``, 1376
+     - ``lrc_order``, 500
+     - queue head (460 ps), popped in the same cycle
+   * - ``posted_head_pop``
+     - ``lrc_order``, 576
+     - ``lrc_rx_tl``, 1300
+     - 479 ps from the pop to the queue registers
+   * - ``np_head_pop``, ``cpl_head_pop``
+     - ``lrc_order``, 376
+     - ``lrc_rx_tl``, 1500
+     - up to 293 ps from the pop to the queue registers
+   * - ``arrival``
+     - ``lrc_rx_tl``, 350
+     - ``lrc_order``, 1526
+     - 1497 ps from the ring room check to the arrivals, stamped in the same
+       cycle
+   * - ``arrival_stamp``
+     - ``lrc_order``, 176
+     - ``lrc_rx_tl``, 1700
+     - 121 ps from the stamps to the queue registers
 
 Running
 -------
@@ -395,13 +504,38 @@ one for the error log. Both could be shared, which was not done.
 Paths at unit ports
 -------------------
 
-Every unit except ``lrc_axi_out`` meets the clock on its register-to-register
-paths. The other failures in the table start or end at a unit port, where the
-SDC leaves half a cycle on each side. Most of them run from ``drain`` to the
-ready outputs (``lrc_tx_tl``, ``lrc_axi_in``, ``lrc_dl_tx``), from
-``rx_valid`` to ``cpl_lookup`` in ``lrc_rx_tl`` (22 levels), and from
-``arrival`` to ``arrival_stamp`` in ``lrc_order`` (18 levels). They are
-judged in the full design.
+The port paths that failed in the units' own runs before this round, and what
+became of them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Path
+     - Now
+   * - ``drain`` to the ready outputs of ``lrc_tx_tl`` and ``lrc_axi_in``,
+       to ``u_buffer.loaded`` of ``lrc_dl_tx`` (25 levels) and to the ring
+       read-ready signals of ``lrc_rx_tl`` (19 to 21 levels)
+     - ``drain`` is registered at every unit input
+   * - ``lrc_dl_tx`` ``settings`` to ``u_replay.timer_count`` (26 levels)
+     - ``settings`` is registered at the unit input
+   * - ``lrc_rx_tl`` ``rx_valid`` to ``cpl_lookup`` (22 levels)
+     - the lookups leave a register in ``lrc_dl_rx`` instead
+   * - ``lrc_err`` ``cfg_link_disable`` to ``link_disable_req``
+     - ``cfg_link_disable`` is registered at the unit input
+   * - ``lrc_cfg`` ``apb_request`` to ``vsec_request``
+     - ``vsec_request`` is registered
+   * - ``lrc_order`` ``arrival`` to ``arrival_stamp`` (18 levels)
+     - budgeted, and still missed (see below)
+
+The arrivals of a beat leave the commit stage of ``lrc_rx_tl`` only after the
+ring room check, 1497 ps after the clock, and their stamps must come back from
+``lrc_order`` in the same cycle, where they take 121 ps to the queue
+registers. That leaves ``lrc_order`` 174 ps for a lookup in its requester ID
+table that takes longer, so the path misses the clock in the full design as
+well as in the unit runs. The budgets put the miss into the run of
+``lrc_order``. Closing it needs the arrivals to be known before the ring room
+check, or the stamps of the segments to be formed ahead of their slots.
 
 Full design
 -----------

@@ -2,7 +2,8 @@ set clk_period 1876
 set clk_port [get_ports clk]
 create_clock -name core_clock -period $clk_period $clk_port
 
-# Half a cycle is left to the logic outside on every port
+# DEFAULT PORT BUDGETS
+# Half a cycle is left to the logic outside on every data port
 set io_max [expr $clk_period * 0.5]
 set io_min 20
 
@@ -16,3 +17,147 @@ set_output_delay -min $io_min -clock core_clock [all_outputs]
 # A unit's rst_n comes from that synchronizer, and its recovery paths are timed
 # once the reset tree has been buffered in layout.
 set_false_path -from [get_ports rst_n]
+
+# UNIT PORT BUDGETS
+# The units are laid out one by one from this file, so a net between two
+# units can get its own split of the cycle. The driver's output delay and the
+# receiver's input delay on such a net add up to at most one cycle. The
+# design being constrained is picked by its name, and the block (lrc_top)
+# keeps the defaults, because its unit ports are internal nets.
+#
+# A net driven from a register, directly or through a gate or two, leaves its
+# receiver all but the clock-to-output delay and the wire (reg_max), and the
+# driver's output delay is the rest of the cycle (reg_rest).
+set reg_max 375
+set reg_rest [expr $clk_period - $reg_max]
+
+# Ports are matched by their name without the bit index, because a bus
+# pattern such as name[*] is not parsed by every tool that reads this file
+proc lrc_ports {names} {
+  set ports {}
+  foreach port [concat [all_inputs] [all_outputs]] {
+    set base [get_full_name $port]
+    regsub {\[[0-9]+\]$} $base {} base
+    if {[lsearch -exact $names $base] >= 0} {
+      lappend ports $port
+    }
+  }
+  return $ports
+}
+
+proc lrc_input_budget {names max min} {
+  set ports [lrc_ports $names]
+  set_input_delay -max $max -clock core_clock $ports
+  set_input_delay -min $min -clock core_clock $ports
+}
+
+proc lrc_output_budget {names max min} {
+  set ports [lrc_ports $names]
+  set_output_delay -max $max -clock core_clock $ports
+  set_output_delay -min $min -clock core_clock $ports
+}
+
+set design [current_design]
+
+# Settings leave lrc_regs from registers and are quasi-static
+if {$design ne "lrc_regs" && $design ne "lrc_top"} {
+  lrc_input_budget settings $reg_max $io_min
+}
+
+switch -exact -- $design {
+  lrc_regs {
+    # settings and the configuration request leave from registers, and the
+    # DL state comes from one in lrc_dl_rx
+    lrc_output_budget {settings cfg_request} $reg_rest $io_min
+    lrc_input_budget dl_state $reg_max $io_min
+  }
+  lrc_cfg {
+    # the APB request comes from a register in lrc_regs, the read data from
+    # one in lrc_err and the DL state from one in lrc_dl_rx, and the vendor
+    # capability request and the MSI request leave from registers
+    lrc_input_budget {apb_request vsec_rdata dl_state} $reg_max $io_min
+    lrc_output_budget {vsec_request msi_request} $reg_rest $io_min
+  }
+  lrc_err {
+    # the vendor capability request comes from a register in lrc_cfg, and
+    # its read data leaves from one
+    lrc_input_budget vsec_request $reg_max $io_min
+    lrc_output_budget vsec_rdata $reg_rest $io_min
+  }
+  lrc_dl_rx {
+    # the stream, its verdicts, the completion lookups, the DL state, the
+    # DLLP requests and the credit limits leave from registers
+    lrc_output_budget {rx_valid rx_stream rx_verdict cpl_lookup dl_state dllp_request
+      acknak_received tx_credit_limit} $reg_rest $io_min
+  }
+  lrc_dl_tx {
+    # the counterparts of the lrc_dl_rx budgets above
+    lrc_input_budget {dl_state dllp_request acknak_received} $reg_max $io_min
+  }
+  lrc_rx_tl {
+    # the stream and its verdicts come from the check stage registers of lrc_dl_rx
+    lrc_input_budget {rx_valid rx_stream rx_verdict} $reg_max $io_min
+    # cpl_match is formed in lrc_tag_tracker from its lookup register, a
+    # register file read and a few compares, and takes 714 ps to the check
+    # stage registers here
+    lrc_input_budget cpl_match 1000 $io_min
+    # The ring read-ready follows the write stage of the ring (1448 ps here),
+    # so the readers get only what is left. lrc_axi_in and lrc_tag_tracker
+    # only register it.
+    lrc_output_budget {posted_ring_read_ready cpl_ring_read_ready} 400 $io_min
+    # the valid of a UR or CA completion is the reject queue's head valid
+    lrc_output_budget cpl_request_valid $reg_rest $io_min
+    # order_idle runs on to receive_empty (641 ps), which lrc_err does not
+    # read, so the output keeps only a small budget for the glue
+    lrc_output_budget receive_empty 290 $io_min
+    # Queue heads go to lrc_order, whose pops come back in the same cycle.
+    # The split follows the depth on each side: up to 826 ps to the posted
+    # head, 479 ps from a pop to the queue registers here.
+    lrc_output_budget {posted_head_valid posted_head} 976 $io_min
+    lrc_output_budget {np_head_valid np_head np_head_stamp} 1426 $io_min
+    lrc_output_budget {cpl_head_valid cpl_head cpl_head_stamp} 1376 $io_min
+    lrc_input_budget posted_head_pop 1300 $io_min
+    lrc_input_budget {np_head_pop cpl_head_pop} 1500 $io_min
+    # The arrivals of a beat are stamped by lrc_order in the same cycle. Here
+    # they take 1497 ps after the ring room check, and the stamps 121 ps to
+    # the queue registers, which leaves lrc_order less than its stamp lookup
+    # needs. The path misses the clock in the full design as well.
+    lrc_output_budget arrival 350 $io_min
+    lrc_input_budget arrival_stamp 1700 $io_min
+  }
+  lrc_order {
+    # the counterparts of the lrc_rx_tl budgets above
+    lrc_input_budget {posted_head_valid posted_head} 900 $io_min
+    lrc_input_budget {np_head_valid np_head np_head_stamp} 450 $io_min
+    lrc_input_budget {cpl_head_valid cpl_head cpl_head_stamp} 500 $io_min
+    lrc_output_budget posted_head_pop 576 $io_min
+    lrc_output_budget {np_head_pop cpl_head_pop} 376 $io_min
+    lrc_input_budget arrival 1526 $io_min
+    lrc_output_budget arrival_stamp 176 $io_min
+  }
+  lrc_tag_tracker {
+    # the completion lookups come from registers in lrc_dl_rx
+    lrc_input_budget cpl_lookup $reg_max $io_min
+    # the counterparts of the lrc_rx_tl budgets above
+    lrc_output_budget cpl_match 876 $io_min
+    lrc_input_budget cpl_ring_read_ready 1476 $io_min
+  }
+  lrc_axi_in {
+    # the counterpart of the lrc_rx_tl budget above
+    lrc_input_budget posted_ring_read_ready 1476 $io_min
+    # the MSI request of lrc_cfg and the read buffer request of the issue
+    # stage of lrc_tx_tl leave from registers
+    lrc_input_budget {msi_request read_buffer_read} $reg_max $io_min
+    # the DMA completions to lrc_tx_tl leave from registers
+    lrc_output_budget {dma_cpl_valid dma_cpl} $reg_rest $io_min
+  }
+  lrc_tx_tl {
+    # the read buffer request leaves from the issue stage registers
+    lrc_output_budget read_buffer_read $reg_rest $io_min
+    # the DL state and the credit limits come from registers in lrc_dl_rx, the
+    # DMA completions from registers in lrc_axi_in, and the valid of a UR or CA
+    # completion from the reject queue of lrc_rx_tl
+    lrc_input_budget {dl_state tx_credit_limit dma_cpl_valid dma_cpl cpl_request_valid} \
+      $reg_max $io_min
+  }
+}
