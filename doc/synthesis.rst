@@ -63,7 +63,9 @@ and gives each such port a maximum delay, with its reason in a comment. The
 driver's output delay and the receiver's input delay on one net add up to at
 most 1876 ps. Every minimum delay stays at 20 ps. ``lrc_top`` keeps the
 defaults, because its unit ports are internal nets. The splits were taken from
-the unit runs, because the full design has no timing yet.
+the unit runs, because the full design has no timing yet. ``make synth``
+still marks a unit whose only failures start or end at a port as ``ports
+only``.
 
 .. list-table:: Unit port budgets (maximum delays in ps)
    :header-rows: 1
@@ -85,10 +87,14 @@ the unit runs, because the full design has no timing yet.
      - ``lrc_cfg``, 1501
      - ``lrc_err``, 375
      - driven from a register
-   * - ``vsec_rdata``
+   * - ``vsec_rdata``, ``err_interrupt``
      - ``lrc_err``, 1501
      - ``lrc_cfg``, 375
-     - driven from a register
+     - driven from registers
+   * - ``err_control``
+     - ``lrc_cfg``, 1501
+     - ``lrc_err``, 375
+     - driven from registers
    * - ``rx_valid``, ``rx_stream``, ``rx_verdict``
      - ``lrc_dl_rx``, 1501
      - ``lrc_rx_tl``, 375
@@ -133,9 +139,10 @@ the unit runs, because the full design has no timing yet.
      - ``lrc_err`` (``drain_status``), 938
      - not read by ``lrc_err``, and ``order_idle`` runs on to it (641 ps)
    * - ``posted_head_valid``, ``posted_head``
-     - ``lrc_rx_tl``, 976
-     - ``lrc_order``, 900
-     - queue head (826 ps), popped in the same cycle
+     - ``lrc_rx_tl``, 1040
+     - ``lrc_order``, 836
+     - queue head (826 ps), popped in the same cycle (536 ps in
+       ``lrc_order``)
    * - ``np_head_valid``, ``np_head``, ``np_head_stamp``
      - ``lrc_rx_tl``, 1426
      - ``lrc_order``, 450
@@ -145,9 +152,13 @@ the unit runs, because the full design has no timing yet.
      - ``lrc_order``, 500
      - queue head (460 ps), popped in the same cycle
    * - ``posted_head_pop``
-     - ``lrc_order``, 576
-     - ``lrc_rx_tl``, 1300
+     - ``lrc_order``, 489
+     - ``lrc_rx_tl``, 1387
      - 479 ps from the pop to the queue registers
+   * - ``write_ready``
+     - ``lrc_axi_in``, 1176
+     - ``lrc_order``, 700
+     - at most 663 ps in ``lrc_axi_in``, runs on to ``posted_head_pop``
    * - ``np_head_pop``, ``cpl_head_pop``
      - ``lrc_order``, 376
      - ``lrc_rx_tl``, 1500
@@ -210,11 +221,16 @@ request fields and read tickets were moved into register files.
 Results
 -------
 
-The figures below come from ``make synth`` on one version of the sources, at
-the slow corner, with the speed script and the flop array limit of the flow
-(4,096 bits). The units were brought up to date in three runs with
-``LRC_SYNTH_ONLY`` on a shared machine, so the times are wall-clock minutes
-under load. Slack is in picoseconds.
+The figures below are at the slow corner, with the speed script and the flop
+array limit of the flow (4,096 bits), and the slack is in picoseconds. The
+units of this round (``lrc_axi_in``, ``lrc_dl_tx``, ``lrc_tx_tl``,
+``lrc_rx_tl``, ``lrc_dl_rx``, ``lrc_order``, ``lrc_err`` and ``lrc_cfg``) were
+synthesized with ``LRC_SYNTH_ONLY`` and timed alone with ``syn/timing.tcl``
+under the unit port budgets. The times are wall-clock minutes on a shared
+machine. The ``lrc_rx_tl`` run stopped after its netlist, in the flow step
+that reads the SDC, on an earlier version of the SDC, and its netlist was then
+timed with ``syn/timing.tcl``. ``lrc_axi_out`` and ``lrc_regs`` keep the
+figures of the previous round, from earlier sources and the earlier SDC.
 
 .. list-table::
    :header-rows: 1
@@ -229,41 +245,41 @@ under load. Slack is in picoseconds.
      - Time (min)
      - Result
    * - ``lrc_axi_in``
-     - 81,017
-     - 23,844.2
-     - -308.3
-     - -1,531.4
-     - 11
-     - 663.2
+     - 81,040
+     - 23,832.6
+     - 37.2
+     - 0.0
+     - 0
+     - 776.5
      - 12
-     - ports only
+     - met
    * - ``lrc_dl_tx``
-     - 157,688
-     - 34,763.8
-     - -501.9
-     - -21,771.6
-     - 359
-     - 386.8
-     - 24
-     - ports only
+     - 161,641
+     - 35,073.8
+     - 2.0
+     - 0.0
+     - 0
+     - 280.5
+     - 30
+     - met
    * - ``lrc_tx_tl``
-     - 70,242
-     - 17,312.8
-     - -349.2
-     - -573,932.8
-     - 3,616
-     - 639.8
-     - 11
-     - ports only
+     - 70,317
+     - 17,268.3
+     - -147.7
+     - -147.7
+     - 1
+     - 646.9
+     - 13
+     - missed at a port
    * - ``lrc_rx_tl``
-     - 257,629
-     - 70,564.3
-     - -911.3
-     - -368,327.8
-     - 1,224
-     - 134.9
-     - 36
-     - ports only
+     - 258,472
+     - 70,792.3
+     - 7.0
+     - 0.0
+     - 0
+     - 150.2
+     - 43
+     - met
    * - ``lrc_tag_tracker``
      - —
      - —
@@ -281,34 +297,34 @@ under load. Slack is in picoseconds.
      - 464
      - -359.3
      - 5
-     - missed
+     - missed (earlier SDC)
    * - ``lrc_dl_rx``
-     - 56,154
-     - 8,020.9
-     - 145.5
+     - 63,056
+     - 8,765.1
+     - 180.8
      - 0.0
      - 0
-     - 913.0
-     - 13
+     - 980.9
+     - 10
      - met
    * - ``lrc_order``
-     - 7,080
-     - 964.8
-     - -798.4
-     - -23,035.1
-     - 125
-     - 801.2
-     - 2
-     - ports only
+     - 6,440
+     - 903.0
+     - -601.4
+     - -148,176.1
+     - 271
+     - 853.9
+     - 1
+     - missed at a port
    * - ``lrc_err``
-     - 5,408
-     - 1,001.3
-     - -59.7
-     - -127.3
-     - 4
-     - 867.1
-     - 2
-     - ports only
+     - 5,553
+     - 1,012.7
+     - 214.8
+     - 0.0
+     - 0
+     - 883.7
+     - 1
+     - met
    * - ``lrc_regs``
      - 14,117
      - 2,133.6
@@ -317,16 +333,24 @@ under load. Slack is in picoseconds.
      - 0
      - 1,257.0
      - 2
-     - met
+     - met (earlier SDC)
    * - ``lrc_cfg``
-     - 4,969
-     - 598.8
-     - -294.8
-     - -14,834.0
-     - 114
-     - 1,287.5
+     - 5,089
+     - 629.0
+     - 230.6
+     - 0.0
+     - 0
+     - 1,274.5
      - 1
-     - ports only
+     - met
+
+Six of the eight units of this round meet 1.876 ns alone, port paths
+included. ``lrc_tx_tl`` misses on one endpoint, from ``p_tlp`` of
+``lrc_axi_out`` through the qualification of a posted head that enters an empty
+queue (20 levels, 1086 ps after the port). The split of that net needs the
+time at which ``lrc_axi_out`` drives ``p_tlp``, which its own run has to
+give. ``lrc_order`` misses only on the arrival paths described below, and
+meets the clock by 14.8 ps without them.
 
 The ``lrc_tag_tracker`` run had not finished when these notes were written:
 coarse synthesis took about 11 minutes and ABC had run for more than 50
@@ -336,8 +360,9 @@ The tracker therefore has no figure (known issue KI-29).
 
 
 The worst path of every unit and its worst register-to-register path are
-below. ``make synth`` prints the five worst of each kind, one per pair of
-start and end signals. Names are the hierarchical register names of the unit,
+below, for ``lrc_axi_out`` and ``lrc_regs`` from the previous round. ``make
+synth`` prints the five worst of each kind, one per pair of start and end
+signals. Names are the hierarchical register names of the unit,
 with bit indices dropped.
 
 .. list-table:: Worst path and worst register-to-register path of each unit
@@ -350,45 +375,45 @@ with bit indices dropped.
      - Start
      - End
    * - ``lrc_axi_in``
-     - -308.3
+     - 37.2
      - 7
-     - ``drain``
+     - ``msi_request``
      - ``write_ready``
    * - ``lrc_axi_in`` (register)
-     - 663.2
+     - 776.5
      - 19
-     - ``u_read.next_dw``
-     - ``u_read.next_dw``
+     - ``u_read.u_track.read_index``
+     - ``u_read.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/addr_in``
    * - ``lrc_dl_tx``
-     - -501.9
-     - 10
-     - ``drain``
+     - 2.0
+     - 19
+     - ``u_frame.header_4dw``
      - ``tlp_ready``
    * - ``lrc_dl_tx`` (register)
-     - 386.8
-     - 28
+     - 280.5
+     - 29
      - ``u_pack.desc_read``
      - ``u_buffer.loaded``
    * - ``lrc_tx_tl``
-     - -349.2
-     - 8
-     - ``drain``
-     - ``cpl_request_ready``
+     - -147.7
+     - 20
+     - ``p_tlp``
+     - ``qualified``
    * - ``lrc_tx_tl`` (register)
-     - 639.8
-     - 27
-     - ``u_issue.last``
+     - 646.9
+     - 23
+     - ``drain_q``
      - ``u_issue.u_out.entries``
    * - ``lrc_rx_tl``
-     - -911.3
-     - 22
-     - ``rx_valid``
-     - ``cpl_lookup``
+     - 7.0
+     - 13
+     - ``order_idle``
+     - ``receive_empty``
    * - ``lrc_rx_tl`` (register)
-     - 134.9
-     - 27
+     - 150.2
+     - 28
      - ``write_rollback``
-     - ``u_posted_ring.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/ce_in``
+     - ``u_cpl_ring.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/addr_in``
    * - ``lrc_axi_out``
      - -1,271.0
      - 44
@@ -400,35 +425,35 @@ with bit indices dropped.
      - ``u_read.gen_beats``
      - ``u_read.tlp``
    * - ``lrc_dl_rx``
-     - 145.5
-     - 16
-     - ``settings``
-     - ``u_check.acknak_request``
+     - 180.8
+     - 3
+     - ``u_dllp.dl_state``
+     - ``dllp_request``
    * - ``lrc_dl_rx`` (register)
-     - 913.0
+     - 980.9
      - 16
-     - ``u_frame.tlp_end``
-     - ``u_check.acknak_request``
+     - ``u_check.next_rcv_seq_q``
+     - ``u_check.ack_timer_q``
    * - ``lrc_order``
-     - -798.4
-     - 18
+     - -601.4
+     - 19
      - ``arrival``
-     - ``arrival_stamp``
+     - ``ido_table``
    * - ``lrc_order`` (register)
-     - 801.2
-     - 17
+     - 853.9
+     - 18
      - ``ido_table``
      - ``ido_table``
    * - ``lrc_err``
-     - -59.7
+     - 214.8
      - 2
-     - ``cfg_link_disable``
-     - ``link_disable_req``
+     - ``root_command``
+     - ``err_interrupt``
    * - ``lrc_err`` (register)
-     - 867.1
-     - 20
+     - 883.7
+     - 19
      - ``report_q``
-     - ``storm_timer``
+     - ``storm_count``
    * - ``lrc_regs``
      - 338.2
      - 10
@@ -440,15 +465,15 @@ with bit indices dropped.
      - ``corrected_count``
      - ``corrected_count``
    * - ``lrc_cfg``
-     - -294.8
-     - 8
-     - ``apb_request``
-     - ``vsec_request``
+     - 230.6
+     - 2
+     - ``device_control``
+     - ``err_control``
    * - ``lrc_cfg`` (register)
-     - 1,287.5
-     - 9
+     - 1,274.5
+     - 8
      - ``cfg_settings``
-     - ``mem_limit``
+     - ``io_limit_upper``
 
 Paths that were fixed
 ---------------------
@@ -531,9 +556,9 @@ became of them:
 The arrivals of a beat leave the commit stage of ``lrc_rx_tl`` only after the
 ring room check, 1497 ps after the clock, and their stamps must come back from
 ``lrc_order`` in the same cycle, where they take 121 ps to the queue
-registers. That leaves ``lrc_order`` 174 ps for a lookup in its requester ID
-table that takes longer, so the path misses the clock in the full design as
-well as in the unit runs. The budgets put the miss into the run of
+registers. That leaves ``lrc_order`` 174 ps, and its stamp lookup takes 670 ps
+and the update of its requester ID table and posted count 951 ps, so the path
+misses the clock in the full design as well as in the unit runs. The budgets put the miss into the run of
 ``lrc_order``. Closing it needs the arrivals to be known before the ring room
 check, or the stamps of the segments to be formed ahead of their slots.
 

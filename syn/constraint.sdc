@@ -72,17 +72,19 @@ switch -exact -- $design {
     lrc_input_budget dl_state $reg_max $io_min
   }
   lrc_cfg {
-    # the APB request comes from a register in lrc_regs, the read data from
-    # one in lrc_err and the DL state from one in lrc_dl_rx, and the vendor
-    # capability request and the MSI request leave from registers
-    lrc_input_budget {apb_request vsec_rdata dl_state} $reg_max $io_min
-    lrc_output_budget {vsec_request msi_request} $reg_rest $io_min
+    # the APB request comes from a register in lrc_regs, the read data and
+    # the error interrupt from registers in lrc_err and the DL state from one
+    # in lrc_dl_rx, and the vendor capability request, the MSI request and
+    # the error controls leave from registers
+    lrc_input_budget {apb_request vsec_rdata dl_state err_interrupt} $reg_max $io_min
+    lrc_output_budget {vsec_request msi_request err_control} $reg_rest $io_min
   }
   lrc_err {
-    # the vendor capability request comes from a register in lrc_cfg, and
-    # its read data leaves from one
-    lrc_input_budget vsec_request $reg_max $io_min
-    lrc_output_budget vsec_rdata $reg_rest $io_min
+    # the vendor capability request and the error controls come from
+    # registers in lrc_cfg, and the read data and the error interrupt leave
+    # from registers
+    lrc_input_budget {vsec_request err_control} $reg_max $io_min
+    lrc_output_budget {vsec_rdata err_interrupt} $reg_rest $io_min
   }
   lrc_dl_rx {
     # the stream, its verdicts, the completion lookups, the DL state, the
@@ -113,24 +115,27 @@ switch -exact -- $design {
     # Queue heads go to lrc_order, whose pops come back in the same cycle.
     # The split follows the depth on each side: up to 826 ps to the posted
     # head, 479 ps from a pop to the queue registers here.
-    lrc_output_budget {posted_head_valid posted_head} 976 $io_min
+    lrc_output_budget {posted_head_valid posted_head} 1040 $io_min
     lrc_output_budget {np_head_valid np_head np_head_stamp} 1426 $io_min
     lrc_output_budget {cpl_head_valid cpl_head cpl_head_stamp} 1376 $io_min
-    lrc_input_budget posted_head_pop 1300 $io_min
+    lrc_input_budget posted_head_pop 1387 $io_min
     lrc_input_budget {np_head_pop cpl_head_pop} 1500 $io_min
     # The arrivals of a beat are stamped by lrc_order in the same cycle. Here
     # they take 1497 ps after the ring room check, and the stamps 121 ps to
-    # the queue registers, which leaves lrc_order less than its stamp lookup
-    # needs. The path misses the clock in the full design as well.
+    # the queue registers. That leaves lrc_order 174 ps for a stamp lookup of
+    # 670 ps and a table update of 951 ps, so the path misses the clock in the
+    # full design as well, and the miss is shown in the run of lrc_order.
     lrc_output_budget arrival 350 $io_min
     lrc_input_budget arrival_stamp 1700 $io_min
   }
   lrc_order {
     # the counterparts of the lrc_rx_tl budgets above
-    lrc_input_budget {posted_head_valid posted_head} 900 $io_min
+    lrc_input_budget {posted_head_valid posted_head} 836 $io_min
     lrc_input_budget {np_head_valid np_head np_head_stamp} 450 $io_min
     lrc_input_budget {cpl_head_valid cpl_head cpl_head_stamp} 500 $io_min
-    lrc_output_budget posted_head_pop 576 $io_min
+    lrc_output_budget posted_head_pop 489 $io_min
+    # write_ready of lrc_axi_in, at most 663 ps there, runs on to the pop
+    lrc_input_budget write_ready 700 $io_min
     lrc_output_budget {np_head_pop cpl_head_pop} 376 $io_min
     lrc_input_budget arrival 1526 $io_min
     lrc_output_budget arrival_stamp 176 $io_min
@@ -150,6 +155,8 @@ switch -exact -- $design {
     lrc_input_budget {msi_request read_buffer_read} $reg_max $io_min
     # the DMA completions to lrc_tx_tl leave from registers
     lrc_output_budget {dma_cpl_valid dma_cpl} $reg_rest $io_min
+    # the counterpart of the lrc_order budget on write_ready
+    lrc_output_budget write_ready 1176 $io_min
   }
   lrc_tx_tl {
     # the read buffer request leaves from the issue stage registers
