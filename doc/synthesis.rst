@@ -76,9 +76,10 @@ only``.
      - Receiver, input delay
      - Reason
    * - ``settings``
-     - ``lrc_regs``, 1501
-     - every other unit, 375
-     - driven from registers, changed only by software
+     - ``lrc_regs``, 1250
+     - every other unit, 626
+     - driven from registers and changed only by software, but one register
+       drives 108 outputs before buffering
    * - ``cfg_request`` to ``apb_request``
      - ``lrc_regs``, 1501
      - ``lrc_cfg``, 375
@@ -224,12 +225,12 @@ Results
 The figures below are at the slow corner, with the speed script and the flop
 array limit of the flow (4,096 bits), and the slack is in picoseconds. The
 units of this round (``lrc_axi_in``, ``lrc_dl_tx``, ``lrc_tx_tl``,
-``lrc_rx_tl``, ``lrc_dl_rx``, ``lrc_order``, ``lrc_err`` and ``lrc_cfg``) were
-synthesized with ``LRC_SYNTH_ONLY`` and timed alone with ``syn/timing.tcl``
-under the unit port budgets. The times are wall-clock minutes on a shared
-machine. The ``lrc_rx_tl`` run stopped after its netlist, in the flow step
-that reads the SDC, on an earlier version of the SDC, and its netlist was then
-timed with ``syn/timing.tcl``. ``lrc_axi_out`` and ``lrc_regs`` keep the
+``lrc_rx_tl``, ``lrc_dl_rx``, ``lrc_order``, ``lrc_err``, ``lrc_regs`` and
+``lrc_cfg``) were synthesized with ``LRC_SYNTH_ONLY`` and timed alone with
+``syn/timing.tcl`` under the unit port budgets. The times are wall-clock
+minutes on a shared machine. The ``lrc_rx_tl`` run stopped after its netlist,
+in the flow step that reads the SDC, on an earlier version of the SDC, and its
+netlist was then timed with ``syn/timing.tcl``. ``lrc_axi_out`` keeps the
 figures of the previous round, from earlier sources and the earlier SDC.
 
 .. list-table::
@@ -328,12 +329,12 @@ figures of the previous round, from earlier sources and the earlier SDC.
    * - ``lrc_regs``
      - 14,117
      - 2,133.6
-     - 338.2
+     - 63.6
      - 0.0
      - 0
      - 1,257.0
-     - 2
-     - met (earlier SDC)
+     - 3
+     - met
    * - ``lrc_cfg``
      - 5,089
      - 629.0
@@ -344,7 +345,7 @@ figures of the previous round, from earlier sources and the earlier SDC.
      - 1
      - met
 
-Six of the eight units of this round meet 1.876 ns alone, port paths
+Seven of the nine units of this round meet 1.876 ns alone, port paths
 included. ``lrc_tx_tl`` misses on one endpoint, from ``p_tlp`` of
 ``lrc_axi_out`` through the qualification of a posted head that enters an empty
 queue (20 levels, 1086 ps after the port). The split of that net needs the
@@ -360,7 +361,7 @@ The tracker therefore has no figure (known issue KI-29).
 
 
 The worst path of every unit and its worst register-to-register path are
-below, for ``lrc_axi_out`` and ``lrc_regs`` from the previous round. ``make
+below, for ``lrc_axi_out`` from the previous round. ``make
 synth`` prints the five worst of each kind, one per pair of start and end
 signals. Names are the hierarchical register names of the unit,
 with bit indices dropped.
@@ -455,10 +456,10 @@ with bit indices dropped.
      - ``report_q``
      - ``storm_count``
    * - ``lrc_regs``
-     - 338.2
-     - 10
-     - ``apb_req``
-     - ``msi_base``
+     - 63.6
+     - 2
+     - ``settings``
+     - ``settings``
    * - ``lrc_regs`` (register)
      - 1,257.0
      - 10

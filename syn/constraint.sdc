@@ -59,16 +59,21 @@ proc lrc_output_budget {names max min} {
 
 set design [current_design]
 
-# Settings leave lrc_regs from registers and are quasi-static
+# Settings leave lrc_regs from registers and change only by software. One
+# register there holds the constant low bits of every window limit and drives
+# 108 outputs before any buffering, so settings get a split of their own.
+set settings_max 626
+set settings_rest [expr $clk_period - $settings_max]
 if {$design ne "lrc_regs" && $design ne "lrc_top"} {
-  lrc_input_budget settings $reg_max $io_min
+  lrc_input_budget settings $settings_max $io_min
 }
 
 switch -exact -- $design {
   lrc_regs {
     # settings and the configuration request leave from registers, and the
     # DL state comes from one in lrc_dl_rx
-    lrc_output_budget {settings cfg_request} $reg_rest $io_min
+    lrc_output_budget settings $settings_rest $io_min
+    lrc_output_budget cfg_request $reg_rest $io_min
     lrc_input_budget dl_state $reg_max $io_min
   }
   lrc_cfg {
