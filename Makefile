@@ -3,6 +3,7 @@
 VENV   ?= .venv
 PYTHON := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
+FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 export TMPDIR ?= /tmp
 
 .PHONY: all setup lint elab test coverage formal mutants model synth ci clean
@@ -25,7 +26,7 @@ elab:
 
 test: setup
 	mkdir -p build && rm -f build/measurements.txt && rm -rf build/coverage
-	LRC_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) -q -rxXs dv
+	LRC_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) --maxschedchunk 1 -q -rxXs dv
 	@test -f build/measurements.txt && sort build/measurements.txt || true
 
 # Reads the data that make test left in build/coverage
@@ -33,7 +34,7 @@ coverage: setup
 	$(PYTHON) scripts/coverage.py
 
 mutants: setup
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
 model:
 	$(MAKE) -C model
@@ -42,7 +43,7 @@ synth:
 	scripts/synth.sh synth
 
 formal:
-	scripts/formal.sh
+	FORMAL_JOBS=$(FORMAL_JOBS) scripts/formal.sh
 
 ci: lint elab test coverage formal mutants
 

@@ -12,11 +12,12 @@ from the specification and the unit documents, and checks the unit against
 it. No RTL file is changed for the proofs.
 
 ``make formal`` runs ``scripts/formal.sh``. It runs every task of every
-``.sby`` file in ``dv/formal`` one after the other, prints a table of results
-and fails when a task does not pass, unless ``dv/formal/expected_fail.tsv``
-lists it as an expected failure. Every task has a time-out of 10 minutes. An
-undecided proof, a time-out, a tool error or a missing tool fails the target.
-Work folders are under ``build/formal``.
+``.sby`` file in ``dv/formal``, up to ``FORMAL_JOBS`` at a time (half the make
+jobs by default, because a k-induction task runs two engines), prints a table
+of results and fails when a task does not pass, unless
+``dv/formal/expected_fail.tsv`` lists it as an expected failure. Every task
+has a time-out of 10 minutes. An undecided proof, a time-out, a tool error or
+a missing tool fails the target. Work folders are under ``build/formal``.
 
 Sizes
 -----
@@ -63,15 +64,14 @@ widths never shrink, so posted numbers stay 12 bits and tags 10 bits.
 Properties
 ----------
 
-Figures are from a run of ``scripts/formal.sh``, the script behind ``make
-formal``, which took 11 minutes 45 seconds in
-all on a shared machine with a load average of about 35 on 8 cores. Times are
-wall times and shrink by a factor of two to three on an idle machine.
-Unbounded means proved for every reachable state, by k-induction or PDR. A
-bounded check covers every input sequence of the stated number of steps from
-reset, and step 0 is the reset cycle. The time marked "alone" is from running
-``lrc_dl_tx_replay.sby`` by itself with ``sby`` at a load average of about 14,
-after drain was made free in its harness.
+Figures are from one run of ``scripts/formal.sh``, the script behind ``make
+formal``, with ``FORMAL_JOBS=3`` on a shared machine with a load average of
+about 25 on 8 cores. It took 4 minutes 38 seconds, and the task times below
+add up to 13 minutes 9 seconds. Times are wall times of each task while up to
+three ran side by side, and they shrink by a factor of two to three on an idle
+machine. Unbounded means proved for every reachable state, by k-induction or
+PDR. A bounded check covers every input sequence of the stated number of
+steps from reset, and step 0 is the reset cycle.
 
 .. list-table::
    :header-rows: 1
@@ -87,7 +87,7 @@ after drain was made free in its harness.
        pushed before it. With ``out_ready`` held high it leaves within
        ``DEPTH`` cycles.
      - unbounded, PDR
-     - 5 s and 8 s
+     - 4 s and 11 s
    * - ``lrc_ring``
      - ``wr_ptr``, ``committed_ptr`` and ``overflow`` follow the rules of the
        unit document (rollback, then append, then commit, and appends dropped
@@ -96,19 +96,19 @@ after drain was made free in its harness.
        one ring, and the free, committed and write pointers stay in order.
        The cycle after a flush nothing is written, committed or held.
      - unbounded, 1-induction
-     - 20 s
+     - 24 s
    * - ``lrc_ring``
      - A read returns every committed DW of its line 2 cycles after
        acceptance, with the tracked DW exactly once and at its position.
      - bounded, 5 steps
-     - 43 s
+     - 73 s
    * - ``lrc_order``
      - A device read or a stamped completion leaves only after every posted
        entry it must follow has retired (all earlier ones, or with IDO the
        earlier ones of the same ID). An MSI write and an INTx message leave
        only after every earlier posted entry has retired.
      - unbounded, 1-induction
-     - 43 s
+     - 60 s
    * - ``lrc_order``
      - Posted writes, reads and completions reach their ports in queue order,
        each exactly once, and are held until taken. ``intx_valid`` pulses
@@ -130,7 +130,7 @@ after drain was made free in its harness.
        The cycle after a link reset no tag is allocated, expired or
        quarantined and no ring space is reserved.
      - bounded, 12 steps
-     - 120 s
+     - 201 s
    * - ``lrc_dl_tx_replay``
      - NEXT_TRANSMIT_SEQ counts good TLPs modulo 4096 and holds while a TLP
        is in the frame stage. At most 3 TLPs are unacknowledged. ACKD_SEQ
@@ -148,13 +148,13 @@ after drain was made free in its harness.
        a TLP, and on a rollover from 3 to 0 ``retrain_request`` and
        ``ERR_REPLAY_ROLLOVER`` pulse in the next cycle.
      - unbounded, 1-induction
-     - 104 s (alone)
+     - 251 s
    * - ``lrc_dl_tx_replay``
      - With 2048 index entries, never more than 2047 TLPs are
        unacknowledged, counted by a free 12-bit counter in the harness, and
        the unit's outstanding count equals it.
      - unbounded, 1-induction
-     - 49 s
+     - 35 s
 
 The proofs of ``lrc_order``, ``lrc_ring``, ``lrc_tag_table`` and
 ``lrc_dl_tx_replay`` state every property as one expression and assert their
@@ -207,7 +207,7 @@ Send at timeout
 The ``ownership`` task of ``lrc_tag_table.sby`` never sends a tag in the
 cycle its timeout is decided. The ``send_at_timeout`` task allows it, and
 checks to 8 steps that such a tag is quarantined and counted, and that
-``tag_expired`` stays low for it. The task passed in 138 s under
+``tag_expired`` stays low for it. The task passed in 130 s under
 ``scripts/formal.sh``, and ``dv/formal/expected_fail.tsv`` lists no task.
 
 Left out

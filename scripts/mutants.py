@@ -44,6 +44,16 @@ UNITS = {
 
 TOTAL_MUTANTS = 30
 
+# Rough serial minutes of each catching test, so that the longest start first
+TEST_MINUTES = {
+    "dv/unit/outbound": 6,
+    "dv/unit/receive": 3,
+    "dv/unit/dl_tx": 3,
+    "dv/unit/transmit": 2,
+    "dv/unit/dl_rx": 1,
+    "dv/unit/ctrl": 1,
+}
+
 # Fixed operator lists, tried in this order on a drawn line
 CONTROL_OPERATORS = [
     (" == ", " != "),
@@ -284,7 +294,7 @@ def apply(row, tree):
     path.write_text("".join(lines))
 
 
-def run_one(row):
+def run_one(row, build_jobs=1):
     tree = WORK / f"m{int(row['id']):02d}"
     if tree.exists():
         shutil.rmtree(tree)
@@ -301,7 +311,8 @@ def run_one(row):
     if build.returncode != 0:
         return row, "no-build", build.stderr[-2000:]
 
-    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
+    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", LRC_BUILD_JOBS=str(build_jobs),
+               LRC_MUTATED_FILE=row["file"])
     test = subprocess.run(
         [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
         cwd=tree, capture_output=True, text=True, env=env)
@@ -322,8 +333,11 @@ def run(ids, jobs):
     waivers = read_waivers()
     failures = 0
     killed = 0
+    # Mutants run side by side, and their compiles share the cores
+    rows.sort(key=lambda row: -TEST_MINUTES.get(row["test"], 1))
+    build_jobs = max(1, (os.cpu_count() or 1) // jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, output in pool.map(run_one, rows):
+        for row, verdict, output in pool.map(lambda row: run_one(row, build_jobs), rows):
             print(f"mutant {row['id']:>2} {row['unit']:<16} {verdict:<9} {row['file']}:{row['line']}")
             entry = waivers.get(row["id"])
             if verdict == "killed":

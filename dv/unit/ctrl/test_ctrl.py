@@ -8,7 +8,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 os.environ["PYTHONPATH"] = os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])
 
-from common.runner import run  # noqa: E402
+from common.runner import BUILD, run  # noqa: E402
 
 SOURCES = [
     "rtl/lrc_pkg.sv",
@@ -25,5 +25,6 @@ SOURCES = [
 def test_ctrl(module):
     run(toplevel="lrc_ctrl_tb",
         test_module=module,
-        build_name=f"lrc_ctrl_{module}",
-        sources=SOURCES)
+        build_name="lrc_ctrl",
+        sources=SOURCES,
+        test_dir=BUILD / f"lrc_ctrl_{module}")

@@ -6,7 +6,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 os.environ["PYTHONPATH"] = os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])
 
-from common.runner import run  # noqa: E402
+from common.runner import BUILD, run  # noqa: E402
 
 SOURCES = [
     "rtl/lrc_pkg.sv",
@@ -23,10 +23,10 @@ SOURCES = [
 
 
 def test_dl_rx_tlp():
-    run(toplevel="lrc_dl_rx_tb", test_module="cocotb_dl_rx", build_name="lrc_dl_rx_tlp",
-        sources=SOURCES)
+    run(toplevel="lrc_dl_rx_tb", test_module="cocotb_dl_rx", build_name="lrc_dl_rx",
+        sources=SOURCES, test_dir=BUILD / "lrc_dl_rx_tlp")
 
 
 def test_dl_rx_fc():
-    run(toplevel="lrc_dl_rx_tb", test_module="cocotb_dl_rx_fc", build_name="lrc_dl_rx_fc",
-        sources=SOURCES)
+    run(toplevel="lrc_dl_rx_tb", test_module="cocotb_dl_rx_fc", build_name="lrc_dl_rx",
+        sources=SOURCES, test_dir=BUILD / "lrc_dl_rx_fc")

@@ -1,6 +1,5 @@
 """pytest entry for the lrc_dl_tx unit testbench."""
 
-import fcntl
 import os
 import sys
 from pathlib import Path
@@ -11,7 +10,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 os.environ["PYTHONPATH"] = os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])
 
-from common.runner import run  # noqa: E402
+from common.runner import BUILD, run  # noqa: E402
 
 FILELIST = "dv/unit/dl_tx/dl_tx_tb.f"
 
@@ -41,10 +40,5 @@ TESTS = [
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_dl_tx(testcase):
-    # The cases share one build folder, so parallel workers take turns.
-    lock_path = HERE.parents[2] / "build" / "lrc_dl_tx.lock"
-    lock_path.parent.mkdir(parents=True, exist_ok=True)
-    with open(lock_path, "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        run(toplevel="lrc_dl_tx_tb", test_module="cocotb_dl_tx", build_name="lrc_dl_tx",
-            filelists=[FILELIST], testcase=testcase)
+    run(toplevel="lrc_dl_tx_tb", test_module="cocotb_dl_tx", build_name="lrc_dl_tx",
+        filelists=[FILELIST], testcase=testcase, test_dir=BUILD / f"lrc_dl_tx_{testcase}")

@@ -4,7 +4,7 @@ from pathlib import Path
 import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
-from common.runner import run  # noqa: E402
+from common.runner import BUILD, run  # noqa: E402
 
 FILES = ["lrc_pkg.sv", "common/lrc_reset_seen.sv", "common/lrc_fifo.sv", "common/lrc_regfile.sv",
          "sim/fakeregfile_32x46.sv", "sim/fakeregfile_64x64.sv", "sim/fakeregfile_128x64.sv"] + [
@@ -19,5 +19,6 @@ FILES = ["lrc_pkg.sv", "common/lrc_reset_seen.sv", "common/lrc_fifo.sv", "common
         strict=False)),
 ])
 def test_outbound(module):
-    run("tb_outbound", f"unit.outbound.{module}", f"outbound_{module.removeprefix('cocotb_')}",
-        sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"])
+    run("tb_outbound", f"unit.outbound.{module}", "outbound",
+        sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"],
+        test_dir=BUILD / f"outbound_{module.removeprefix('cocotb_')}")
