@@ -15,7 +15,7 @@ DURATIONS = BUILD / "test_durations.json"
 # compile. Seconds are rough serial figures, and the times of the last run in
 # build/ replace them.
 SECONDS = {
-    "dv/top/": 120,
+    "dv/top/": 20,
     "dv/unit/receive/test_receive.py::test_rx_tl": 300,
     "dv/unit/transmit/test_transmit.py::test_transmit": 200,
     "dv/unit/transmit/": 60,
@@ -31,10 +31,15 @@ SECONDS = {
     "dv/unit/dl_tx/": 10,
 }
 TOP_LONG = {
-    "random_": 300,
-    "throughput": 240,
-    "init": 180,
-    "replay_sequence_wrap": 240,
+    "write_deadline_4k_smallest_timeout": 190,
+    "replay_sequence_wrap": 130,
+    "throughput_dma_read": 90,
+    "mmio_sizes_alignments": 65,
+    "mmio_backpressure_each_channel": 60,
+    "error_recovery": 60,
+    "random_": 50,
+    "dr2_ecc_double_bit_each_ram": 50,
+    "containment_slow_ltssm": 45,
 }
 
 
