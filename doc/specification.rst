@@ -161,9 +161,10 @@ inside the same path.
      - Stage
      - Cycles
    * - AR accepted to first beat of its MRd on ``link_tx``
-     - ``lrc_axi_out``: AR register and window match, piece generation, tag
-       and TLP formation
-     - 3
+     - ``lrc_axi_out``: request register and window match, translation and
+       route with the first piece worked out, issue from the piece
+       register, TLP register
+     - 4
    * -
      - ``lrc_tx_tl``: queue write with the head qualified as it enters an
        empty queue, issue among qualified heads
@@ -171,9 +172,6 @@ inside the same path.
    * -
      - ``lrc_dl_tx`` with LCRC
      - 6
-   * -
-     - spare, held for a second stage of read piece generation
-     - 1
    * - Last beat of a one-beat completion on ``link_rx`` to first RVALID
      - ``lrc_dl_rx``
      - 4

@@ -9,11 +9,13 @@ order per ID, so the two units together form the AXI subordinate.
 
 Source files are listed in ``rtl/outbound/outbound.f``:
 
-- ``lrc_axi_out.sv``: NP arbiter, re-issue store, local configuration arbiter.
-- ``lrc_axi_out_read.sv``: AR register, pacing, decode, ECAM routing, read pieces.
-- ``lrc_axi_out_write.sv``: W chunks and posted runs.
+- ``lrc_axi_out.sv``: drain register, NP arbiter, re-issue store, local
+  configuration arbiter.
+- ``lrc_axi_out_read.sv``: AR pacing, read command, piece register, issue.
+- ``lrc_axi_out_piece.sv``: the parameters of one read piece.
+- ``lrc_axi_out_write.sv``: write tickets, W chunks and posted runs.
 - ``lrc_axi_out_decode.sv``: request register, window match, translation and
-  ECAM route of AW.
+  ECAM route, shared by AR and AW, and the burst shape of an AR.
 - ``lrc_axi_out_park.sv``: the park of I/O and configuration writes.
 - ``lrc_axi_out_window.sv``: window registers, window match and translation
   offsets.
@@ -37,7 +39,8 @@ Ports
      - windows, bus numbers, ``requester_id``, ``max_payload``, ``ten_bit_tag_enable``
    * - ``drain``
      - in
-     - ``drain`` answers new requests without TLPs and discards W data
+     - ``drain`` answers new requests without TLPs and discards W data. The
+       port is registered, so the unit acts on it one cycle after it changes
    * - ``now``
      - in
      - free-running cycle count from lrc_tag_tracker, stamped on every AR and AW
@@ -70,7 +73,8 @@ Ports
      - one ``read_ticket_t`` per AR, in AR order
    * - ``write_ticket_valid``, ``write_ticket_ready``, ``write_ticket_id``, ``write_ticket_time``, ``write_ticket_beats``
      - out/in
-     - one ticket per AW, in AW order, with the cycle of its handshake and its beat count
+     - one ticket per AW, in AW order, with the cycle of its handshake and the W beats
+       the drain may have to take up to its own last beat
    * - ``write_done_valid``, ``write_done_ready``, ``write_done``
      - out/in
      - one ``write_done_t`` per AW once its W data is consumed
@@ -136,38 +140,96 @@ TLP are the AXI bytes (reads) or the strobes of that DW (writes).
 Read path
 ---------
 
-The AR register takes a request when the pacing rule allows it. An AR of L
-beats is accepted only L or more cycles after the previous AR, so the R beats
-owed to the host grow by at most one per cycle. The window compare runs on the
-registered AR. The next stage adds the translation offset and cuts the burst
-into pieces, one per cycle, each piece one tag and one TLP inside one
-128-byte-aligned block:
+AR goes through its own instance of the decode stage, which holds one AR in
+its request and match registers. An AR of L beats is accepted only L or more
+cycles after the previous AR, so the R beats owed to the host grow by at most
+one per cycle. This compare needs the length on offer and is the only path
+from the AR port to ``ar_ready``.
+
+The read pipeline has four registered stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - stage
+     - work
+   * - request register
+     - window compare, and the burst shape from the AR's own fields: beat
+       mask, the mask of the region a piece may not leave, wrap base and end,
+       and the end of the first walk
+   * - match register
+     - translation, ECAM decode and route, and the first piece from the shape
+   * - read command and piece register
+     - issue: the tag, ``take_ready``, the ticket channel and the TLP register
+       select among registered values, and the next piece is worked out
+   * - TLP register
+     - ``np_valid`` toward the NP arbiter
+
+Each piece is one tag and one TLP inside one 128-byte-aligned block:
 
 - INCR: a piece ends at the block boundary or at the end of the burst.
 - WRAP: a piece also ends at the wrap boundary, and the walk restarts at the
   wrap base, so a wrap inside one block gives two pieces.
 - FIXED: every beat is a piece.
 
+A piece ends at the lower of (address | mask) + 1 and the end of the walk. The
+mask is the 128-byte block, the wrap region when that is smaller, or the beat
+for FIXED. AXI wrap lengths are powers of two, so the smaller region is always
+a mask. Beat count, DW length, byte count, byte enables and the next address
+follow from the two ends with parallel subtracts. While the piece in the
+register waits for its tag and the output, the next piece is worked out from
+its next address, and the register moves on at the issue, so pieces of one
+burst still leave one per cycle.
+
 Narrow beats are covered by their own bytes only. The ticket leaves before the
-first piece, so the answer side holds every accepted request even while no tag
-is free. With no other traffic the first MRd beat is offered three cycles after
-the AR handshake (AR register, decode register, TLP register).
+first piece, so the answer side holds the request while no tag is free. It
+leaves in the cycle of the first piece when a tag is free, and the next AR's
+ticket waits for the last piece of the previous one. lrc_tag_tracker relies on
+both: it counts every piece for the latest ticket, and it starts an answer in
+the release cycle only when the ticket's first piece is known when the ticket
+is loaded. With no other traffic the first MRd beat is offered four cycles
+after the AR handshake.
+
+An accepted AR has no ticket until every piece of the AR ahead of it is taken,
+and its deadline runs from the handshake. When no tag is free, its ticket
+comes when the AR ahead times out and sends its rest as phantom pieces. The
+read answer budget of lrc_tag_tracker covers one such AR, so the decode stage
+of AR holds one request, not two as for AW.
 
 When ``drain`` rises, or lrc_tag_tracker raises ``read_abandon`` because the
 current read expired before all its pieces got tags, the rest of the burst is
 sent as phantom pieces. They carry the beat count to the answer side and make no
-TLP.
+TLP. A read whose ticket has not left when ``drain`` rises is answered SLVERR
+without pieces.
 
 Write path
 ----------
 
 AW goes through the decode stage (``lrc_axi_out_decode``). Its request
 register has two entries, so ``aw_ready`` comes from flops. At most two AWs
-wait in the request and match registers, because an AW has no ticket there
-while its deadline already runs. The window compare runs on the head of the
-request register, and translation and route are computed from the match
+wait in the request and match registers. The window compare runs on the head
+of the request register, and translation and route are computed from the match
 register. The AW then waits as the active command until its W data has
-arrived. W beats of a memory write are collected in a fill buffer of four
+arrived.
+
+The write ticket is written into a two-entry ticket register at the AW
+handshake and leaves from there, so lrc_tag_tracker holds the write's
+deadline while the AW still waits behind an earlier burst. An AW becomes the
+active command only after its ticket has left, so its done event never
+overtakes the ticket. The drain takes W beats in AW order, so a write is
+answered only after the beats still owed to earlier AWs. The ticket's beat
+count is therefore the write's own beats plus the beats owed ahead of it at
+the handshake, and lrc_tag_tracker budgets two cycles of drain for each. A
+counter keeps the beats owed (added at each AW, less one at each W beat
+taken).
+
+AW is held while 64 or more beats are owed, so a ticket counts at most 319
+beats. Each counted beat moves the deadline two cycles earlier while the
+write still needs a cycle to take it, so a healthy queue of writes with W at
+one beat per cycle stays clear of its deadlines only when the timeout is about
+3 x 319 - 16 = 941 cycles or more, plus the time W is held off. The hold costs
+no throughput, because the next AW is decoded long before 63 beats are taken. W beats of a memory write are collected in a fill buffer of four
 beats and handed to the emitter, so one chunk is collected while the previous
 one is sent.
 
@@ -235,5 +297,8 @@ Verification
 ------------
 
 The unit is verified together with lrc_tag_tracker, see that unit's
-Verification section. ``test_latency`` checks the budget of three cycles from
-the AR handshake to the first NP beat offered.
+Verification section. ``test_latency`` checks the budget from the AR
+handshake to the first NP beat offered. ``test_queued_write_deadline``
+stalls a write of 1 to 16 beats behind withheld posted credits with one or two
+writes of up to 256 beats accepted right behind it, and checks that every B is
+SLVERR within the timeout plus 64.

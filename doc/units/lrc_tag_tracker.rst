@@ -483,8 +483,8 @@ for the slot to turn ready and takes a cycle more.
      - budget
      - measured
    * - AR handshake to first MRd beat offered
-     - 3 cycles
-     - 3
+     - 4 cycles
+     - 4
    * - release of a one-line completion of a one-tag request to first RVALID
      - 3 cycles
      - 3

@@ -77,6 +77,22 @@ module lrc_axi_out
   } source_e;
 
   // ===========================================================================
+  // DRAIN REGISTER
+  // ===========================================================================
+  // The drain controls are registered here, so no path runs from the drain
+  // port to a ready output or into the paths. The unit follows the drain one
+  // cycle after lrc_tag_tracker.
+  drain_t drain_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_held <= '0;
+    end else begin
+      drain_held <= drain;
+    end
+  end
+
+  // ===========================================================================
   // PATHS
   // ===========================================================================
   source_e     source;
@@ -109,7 +125,7 @@ module lrc_axi_out
       .clk         (clk),
       .rst_n       (rst_n),
       .settings    (settings),
-      .drain       (drain),
+      .drain       (drain_held),
       .now         (now),
       .s_axi_req   (s_axi_req),
       .ar_ready    (ar_ready),
@@ -143,7 +159,7 @@ module lrc_axi_out
       .clk          (clk),
       .rst_n        (rst_n),
       .settings     (settings),
-      .drain        (drain),
+      .drain        (drain_held),
       .now          (now),
       .s_axi_req    (s_axi_req),
       .aw_ready     (aw_ready),
@@ -174,7 +190,7 @@ module lrc_axi_out
       .clk          (clk),
       .rst_n        (rst_n),
       .settings     (settings),
-      .drain        (drain),
+      .drain        (drain_held),
       .park_push    (park_push),
       .park_in_ready(park_in_ready),
       .park_entry   (park_entry),

@@ -21,6 +21,7 @@ module lrc_axi_out_decode
     output logic             decoded_valid,
     input  logic             decoded_ready,
     output decoded_t         decoded,
+    output read_shape_t      shape,    // burst shape, AR only
     output logic             busy
 );
 
@@ -144,6 +145,53 @@ module lrc_axi_out_decode
       match_kind    <= window_kind;
       match_select  <= window_select;
     end
+  end
+
+  // ===========================================================================
+  // READ SHAPE
+  // ===========================================================================
+  // Worked out beside the window compare, so the first piece of an AR starts
+  // from registers. AXI wrap lengths are powers of two, so the smaller of the
+  // wrap region and the 128-byte block is a mask as well.
+  if (!WRITE) begin : g_shape
+    read_shape_t        head_shape;
+    logic        [12:0] wrap_size;
+    logic        [11:0] wrap_mask;
+    logic        [14:0] burst_bytes;
+
+    always_comb begin
+      wrap_size              = 13'({1'b0, head.len} + 9'd1) << head.size;
+      wrap_mask              = 12'(wrap_size - 13'd1);
+      burst_bytes            = 15'({1'b0, head.len} + 9'd1) << head.size;
+      head_shape             = '0;
+      head_shape.size        = head.size;
+      head_shape.fixed       = head.burst == AXI_BURST_FIXED;
+      head_shape.wrap        = head.burst == AXI_BURST_WRAP;
+      head_shape.size_mask   = 7'((8'd1 << head.size) - 8'd1);
+      head_shape.start       = head.address[11:0] & ~{5'd0, head_shape.size_mask};
+      head_shape.wrap_base   = head.address[11:0] & ~wrap_mask;
+      head_shape.wrap_end    = {1'b0, head_shape.wrap_base} + wrap_size;
+      head_shape.end_mask    = 7'h7F;
+      head_shape.walk_end    = {3'd0, head_shape.start} + burst_bytes;
+      if (head_shape.fixed) begin
+        head_shape.end_mask = head_shape.size_mask;
+        head_shape.walk_end = '1;
+      end else if (head_shape.wrap) begin
+        if (wrap_size < 13'd128) begin
+          head_shape.end_mask = wrap_mask[6:0];
+        end
+        head_shape.walk_end = (head_shape.start == head_shape.wrap_base) ?
+            {2'd0, head_shape.wrap_end} : '1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (head_advance) begin
+        shape <= head_shape;
+      end
+    end
+  end else begin : g_no_shape
+    assign shape = '0;
   end
 
   // ===========================================================================

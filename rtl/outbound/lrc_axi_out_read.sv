@@ -1,4 +1,4 @@
-// Outbound read path: AR pacing, window decode, ECAM decode and 128-byte read pieces.
+// Outbound read path: AR pacing, shared decode stage and 128-byte read pieces.
 module lrc_axi_out_read
   import lrc_pkg::*;
   import lrc_outbound_pkg::*;
@@ -52,90 +52,87 @@ module lrc_axi_out_read
   } local_state_e;
 
   // ===========================================================================
-  // AR REGISTER AND PACING
+  // PACING
   // ===========================================================================
-  logic               ar_held;
-  logic [ID_BITS-1:0] ar_id;
-  logic [       63:0] ar_address;
-  logic [        7:0] ar_len;
-  logic [        2:0] ar_size;
-  logic [        1:0] ar_burst;
-  logic [       31:0] ar_time;
-  logic               ar_advance;
-  logic [        8:0] since_accept;  // saturates at 256
-  logic               pace_ok;
-  logic               ar_take;
+  // An AR of L beats is taken only L or more cycles after the previous one.
+  // The compare needs the length on offer, so it is the one path from the AR
+  // port to ar_ready.
+  logic [8:0] since_accept;  // saturates at 256
+  logic       pace_ok;
+  logic       request_ready;
+  logic       ar_take;
 
-  assign pace_ok  = since_accept >= ({1'b0, s_axi_req.ar.len} + 9'd1);
-  assign ar_ready = rst_n && (!ar_held || ar_advance) && pace_ok;
+  assign pace_ok  = since_accept > {1'b0, s_axi_req.ar.len};
+  assign ar_ready = request_ready && pace_ok;
   assign ar_take  = s_axi_req.ar_valid && ar_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_held      <= 1'b0;
       since_accept <= 9'd256;
-    end else begin
-      if (ar_take) begin
-        ar_held <= 1'b1;
-      end else if (ar_advance) begin
-        ar_held <= 1'b0;
-      end
-      if (ar_take) begin
-        since_accept <= 9'd1;
-      end else if (since_accept != 9'd256) begin
-        since_accept <= since_accept + 9'd1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_take) begin
-      ar_id      <= ID_BITS'(s_axi_req.ar.id);
-      ar_address <= s_axi_req.ar.addr;
-      ar_len     <= s_axi_req.ar.len;
-      ar_size    <= s_axi_req.ar.size;
-      ar_burst   <= s_axi_req.ar.burst;
-      ar_time    <= now;
+    end else if (ar_take) begin
+      since_accept <= 9'd1;
+    end else if (since_accept != 9'd256) begin
+      since_accept <= since_accept + 9'd1;
     end
   end
 
   // ===========================================================================
-  // WINDOW DECODE
+  // AR DECODE
   // ===========================================================================
-  logic                                 window_hit;
-  window_kind_e                         window_kind;
-  logic         [NUM_WINDOWS-1:0]       window_select;
-  logic         [NUM_WINDOWS-1:0][51:0] offset_page;
+  logic        dec_valid;
+  logic        dec_ready;
+  decoded_t    dec;
+  read_shape_t dec_shape;
+  logic        decode_busy;
 
-  lrc_axi_out_window u_window (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .settings   (settings),
-      .address    (ar_address),
-      .hit        (window_hit),
-      .kind       (window_kind),
-      .select     (window_select),
-      .offset_page(offset_page)
+  lrc_axi_out_decode #(
+      .axi_req_t(axi_req_t),
+      .WRITE    (1'b0),
+      .LIMIT    (1)
+  ) u_decode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .settings     (settings),
+      .now          (now),
+      .s_axi_req    (s_axi_req),
+      .request_valid(s_axi_req.ar_valid && pace_ok),
+      .request_ready(request_ready),
+      .decoded_valid(dec_valid),
+      .decoded_ready(dec_ready),
+      .decoded      (dec),
+      .shape        (dec_shape),
+      .busy         (decode_busy)
   );
 
+  // ===========================================================================
+  // READ COMMAND
+  // ===========================================================================
+  // Translation and route come registered from the decode stage, and the
+  // first piece is worked out beside them, so the issue cycle only selects.
   logic                           gen_valid;
   logic                           gen_pop;
+  logic                           gen_load;
   logic         [    ID_BITS-1:0] gen_id;
-  logic         [           63:0] gen_address;
+  logic         [           11:0] gen_address;
   logic         [            8:0] gen_beats;
   logic         [            2:0] gen_size;
   logic         [            1:0] gen_burst;
   logic         [           31:0] gen_time;
-  logic                           gen_hit;
   window_kind_e                   gen_kind;
-  logic         [NUM_WINDOWS-1:0] gen_select;
+  route_e                         gen_route;
+  logic         [           51:0] gen_page;
+  logic                           gen_above_4g;
+  tlp_hdr_t                       gen_np_header;
+  read_shape_t                    gen_shape;
+  route_e                         route;
 
-  assign ar_advance = ar_held && (!gen_valid || gen_pop);
+  assign dec_ready = !gen_valid || gen_pop;
+  assign gen_load  = dec_valid && dec_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_valid <= 1'b0;
-    end else if (ar_advance) begin
+    end else if (gen_load) begin
       gen_valid <= 1'b1;
     end else if (gen_pop) begin
       gen_valid <= 1'b0;
@@ -143,149 +140,59 @@ module lrc_axi_out_read
   end
 
   always_ff @(posedge clk) begin
-    if (ar_advance) begin
-      gen_id      <= ar_id;
-      gen_address <= ar_address;
-      gen_beats   <= {1'b0, ar_len} + 9'd1;
-      gen_size    <= ar_size;
-      gen_burst   <= ar_burst;
-      gen_time    <= ar_time;
-      gen_hit     <= window_hit;
-      gen_kind    <= window_kind;
-      gen_select  <= window_select;
+    if (gen_load) begin
+      gen_id        <= dec.command.id;
+      gen_address   <= dec.command.address[11:0];
+      gen_beats     <= {1'b0, dec.command.len} + 9'd1;
+      gen_size      <= dec.command.size;
+      gen_burst     <= dec.command.burst;
+      gen_time      <= dec.command.accepted;
+      gen_kind      <= dec.kind;
+      gen_route     <= dec.route;
+      gen_page      <= dec.page;
+      gen_above_4g  <= dec.above_4g;
+      gen_np_header <= np_header(dec, 1'b0, settings.requester_id);
+      gen_shape     <= dec_shape;
     end
   end
 
-  // ===========================================================================
-  // TRANSLATION AND ROUTE
-  // ===========================================================================
-  logic   [51:0] page_offset;
-  logic   [51:0] page;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the page offset and the ECAM fields are read.
-  logic   [63:0] translated;
-  // verilator lint_on UNUSEDSIGNAL
-  logic   [ 7:0] ecam_bus;
-  logic   [ 4:0] ecam_device;
-  logic   [ 2:0] ecam_function;
-  logic          one_dw;
-  route_e        route;
-  logic          cfg_type1;
-
-  always_comb begin
-    page_offset = '0;
-    for (int i = 0; i < NUM_WINDOWS; i++) begin
-      if (gen_select[i]) begin
-        page_offset = offset_page[i];
-      end
-    end
-  end
-
-  assign page = gen_address[63:12] + page_offset;
-  assign translated = {page, gen_address[11:0]};
-  assign ecam_bus = translated[27:20];
-  assign ecam_device = translated[19:15];
-  assign ecam_function = translated[14:12];
-  assign one_dw        = gen_beats == 9'd1 && gen_size <= 3'd2 &&
-                         ({1'b0, gen_address[1:0]} + (3'd1 << gen_size)) <= 3'd4;
-  assign cfg_type1 = ecam_bus != settings.secondary_bus;
-
-  always_comb begin
-    route = ROUTE_MISS;
-    if (drain.drain) begin
-      route = ROUTE_SLVERR;
-    end else if (!gen_hit) begin
-      route = ROUTE_MISS;
-    end else if (gen_kind == WIN_MEM) begin
-      route = ROUTE_MEM;
-    end else if (!one_dw) begin
-      route = ROUTE_SLVERR;
-    end else if (gen_kind == WIN_IO) begin
-      route = ROUTE_NP;
-    end else if (ecam_bus == settings.primary_bus) begin
-      route = (ecam_device == '0 && ecam_function == '0) ? ROUTE_LOCAL : ROUTE_ABSENT;
-    end else if (ecam_bus == settings.secondary_bus) begin
-      route = (ecam_device == '0) ? ROUTE_NP : ROUTE_ABSENT;
-    end else if (ecam_bus > settings.secondary_bus && ecam_bus <= settings.subordinate_bus) begin
-      route = ROUTE_NP;
-    end else begin
-      route = ROUTE_ABSENT;
-    end
-  end
+  assign route = drain.drain ? ROUTE_SLVERR : gen_route;
 
   // ===========================================================================
-  // PIECE GENERATOR
+  // PIECE REGISTER
   // ===========================================================================
+  // The piece on offer is held in flops. While it waits for its tag and the
+  // output, the piece after it is computed from its next address, and the
+  // register moves on at the issue.
   logic        started;  // pieces of this AR already taken
   logic        phantom_mode;  // drain arrived halfway through the AR
-  logic [11:0] walk_address;
-  logic [ 8:0] walk_left;
-  logic [11:0] cur;
-  logic [ 8:0] left;
-  logic [12:0] beat_bytes;
-  logic [12:0] aligned_cur;
-  logic [12:0] block_end;
-  logic [12:0] wrap_size;
-  logic [12:0] wrap_base;
-  logic [12:0] wrap_end;
-  logic [12:0] limit;
-  logic [12:0] span_beats;
-  logic [ 8:0] piece_beats;
-  logic [12:0] piece_end;
-  // verilator lint_off UNUSEDSIGNAL
-  // The last byte stays inside the page.
-  logic [12:0] piece_last;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [11:0] next_cur;
-  logic [ 5:0] piece_length;
-  logic [ 3:0] first_mask;
-  logic [ 3:0] last_mask;
-  logic [ 3:0] first_be;
-  logic [ 3:0] last_be;
-  logic        last_piece;
+  logic        issue;
+  read_piece_t first_piece;
+  read_piece_t next_piece;
+  read_piece_t piece;
 
-  assign cur  = started ? walk_address : gen_address[11:0];
-  assign left = started ? walk_left : gen_beats;
+  lrc_axi_out_piece u_first_piece (
+      .address (dec.command.address[11:0]),
+      .left    ({1'b0, dec.command.len} + 9'd1),
+      .walk_end(dec_shape.walk_end),
+      .shape   (dec_shape),
+      .piece   (first_piece)
+  );
 
-  always_comb begin
-    beat_bytes  = 13'd1 << gen_size;
-    aligned_cur = {1'b0, cur} & ~(beat_bytes - 13'd1);
-    block_end   = {1'b0, cur[11:7], 7'd0} + 13'd128;
-    wrap_size   = 13'(gen_beats) << gen_size;
-    wrap_base   = {1'b0, gen_address[11:0]} & ~(wrap_size - 13'd1);
-    wrap_end    = wrap_base + wrap_size;
-    limit       = block_end;
-    if (gen_burst == AXI_BURST_WRAP && wrap_end < block_end) begin
-      limit = wrap_end;
+  lrc_axi_out_piece u_next_piece (
+      .address (piece.next_address),
+      .left    (piece.next_left),
+      .walk_end(piece.next_walk_end),
+      .shape   (gen_shape),
+      .piece   (next_piece)
+  );
+
+  always_ff @(posedge clk) begin
+    if (gen_load) begin
+      piece <= first_piece;
+    end else if (issue) begin
+      piece <= next_piece;
     end
-    span_beats = (limit - aligned_cur) >> gen_size;
-    if (gen_burst == AXI_BURST_FIXED) begin
-      piece_beats = 9'd1;
-    end else if (span_beats < 13'(left)) begin
-      piece_beats = span_beats[8:0];
-    end else begin
-      piece_beats = left;
-    end
-    piece_end  = aligned_cur + (13'(piece_beats) << gen_size);
-    piece_last = piece_end - 13'd1;
-    if (gen_burst == AXI_BURST_FIXED) begin
-      next_cur = cur;
-    end else if (gen_burst == AXI_BURST_WRAP && piece_end == wrap_end) begin
-      next_cur = wrap_base[11:0];
-    end else begin
-      next_cur = piece_end[11:0];
-    end
-    piece_length = 6'(piece_last[11:2] - {1'b0, cur[11:2]}) + 6'd1;
-    first_mask   = 4'hF << cur[1:0];
-    last_mask    = 4'hF >> (2'd3 - piece_last[1:0]);
-    if (piece_length == 6'd1) begin
-      first_be = first_mask & last_mask;
-      last_be  = 4'h0;
-    end else begin
-      first_be = first_mask;
-      last_be  = last_mask;
-    end
-    last_piece = piece_beats == left;
   end
 
   // ===========================================================================
@@ -294,7 +201,6 @@ module lrc_axi_out_read
   local_state_e                      local_state;
   logic         [              31:0] local_data;
   logic                              out_free;
-  logic                              issue;
   logic                              tag_ok;
   logic         [TAG_INDEX_BITS-1:0] issue_tag;
   logic         [      TAG_BITS-1:0] wire_tag;
@@ -323,27 +229,25 @@ module lrc_axi_out_read
   end
 
   always_comb begin
-    header              = '0;
-    header.requester_id = settings.requester_id;
-    header.tag          = wire_tag;
-    header.first_be     = first_be;
-    header.last_be      = last_be;
-    header.length       = 10'(piece_length);
     if (gen_kind == WIN_MEM) begin
-      header.fmt_type = (page[51:20] == '0) ? FT_MRD32 : FT_MRD64;
-      header.address  = {page, cur[11:2], 2'b00};
-    end else if (gen_kind == WIN_IO) begin
-      header.fmt_type = FT_IORD;
-      header.address  = {32'h0, translated[31:2], 2'b00};
+      header              = '0;
+      header.requester_id = settings.requester_id;
+      header.fmt_type     = gen_above_4g ? FT_MRD64 : FT_MRD32;
+      header.address      = {gen_page, piece.address[11:2], 2'b00};
+      header.length       = 10'(piece.length);
+      header.last_be      = piece.last_be;
     end else begin
-      header.fmt_type     = cfg_type1 ? FT_CFGRD1 : FT_CFGRD0;
-      header.target_id    = {ecam_bus, ecam_device, ecam_function};
-      header.cfg_register = translated[11:2];
+      header = gen_np_header;
     end
+    header.tag      = wire_tag;
+    header.first_be = piece.first_be;
   end
 
   // The ticket leaves before the first piece, so the answer side holds the
-  // request (and its deadline) even while no tag is free.
+  // request (and its deadline) even while no tag is free. It never leaves
+  // earlier than that cycle, and the next ticket waits for the last piece,
+  // because lrc_tag_tracker counts every piece for the latest ticket and
+  // starts an answer at the release only when its first piece is known.
   logic ticket_sent;
   logic tlp_route;
 
@@ -357,7 +261,7 @@ module lrc_axi_out_read
       if (tlp_route) begin
         ticket_valid = !ticket_sent;
         issue        = tag_ok && (phantom_mode || out_free) && (ticket_sent || ticket_ready);
-        gen_pop      = issue && (last_piece || route == ROUTE_NP);
+        gen_pop      = issue && (piece.last || route == ROUTE_NP);
       end else if (route == ROUTE_LOCAL) begin
         ticket_valid = local_state == LOCAL_DONE;
         gen_pop      = ticket_valid && ticket_ready;
@@ -374,7 +278,7 @@ module lrc_axi_out_read
     ticket.beats      = gen_beats;
     ticket.size       = gen_size;
     ticket.burst      = gen_burst;
-    ticket.address    = gen_address[11:0];
+    ticket.address    = gen_address;
     ticket.local_data = local_data;
     ticket.accepted   = gen_time;
     case (route)
@@ -394,10 +298,10 @@ module lrc_axi_out_read
     take_info               = '0;
     take_info.kind          = (route == ROUTE_NP) ? KIND_NP_READ : KIND_MEM_READ;
     take_info.is_config     = gen_kind == WIN_CFG;
-    take_info.lower_address = cur[6:0];
-    take_info.byte_count    = 8'(piece_end - {1'b0, cur});
-    take_info.length        = piece_length;
-    take_info.beats         = 8'(piece_beats);
+    take_info.lower_address = piece.address[6:0];
+    take_info.byte_count    = piece.byte_count;
+    take_info.length        = piece.length;
+    take_info.beats         = piece.beats;
     if (route == ROUTE_NP) begin
       take_info.byte_count = 8'd4;
       take_info.length     = 6'd1;
@@ -410,8 +314,6 @@ module lrc_axi_out_read
       started      <= 1'b0;
       ticket_sent  <= 1'b0;
       phantom_mode <= 1'b0;
-      walk_address <= '0;
-      walk_left    <= '0;
     end else begin
       if (gen_pop) begin
         started      <= 1'b0;
@@ -422,9 +324,7 @@ module lrc_axi_out_read
           ticket_sent <= 1'b1;
         end
         if (issue) begin
-          started      <= 1'b1;
-          walk_address <= next_cur;
-          walk_left    <= left - piece_beats;
+          started <= 1'b1;
         end
         if ((ticket_sent || (ticket_valid && ticket_ready)) && (drain.drain || abandon)) begin
           phantom_mode <= 1'b1;
@@ -462,8 +362,8 @@ module lrc_axi_out_read
   assign cfg_valid              = local_state == LOCAL_REQUEST;
   assign cfg_access.valid       = cfg_valid;
   assign cfg_access.write       = 1'b0;
-  assign cfg_access.dw_index    = translated[11:2];
-  assign cfg_access.byte_enable = first_be;
+  assign cfg_access.dw_index    = gen_address[11:2];
+  assign cfg_access.byte_enable = piece.first_be;
   assign cfg_access.wdata       = '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -497,7 +397,7 @@ module lrc_axi_out_read
     end
   end
 
-  assign busy = ar_held || gen_valid || tlp_valid;
+  assign busy = decode_busy || gen_valid || tlp_valid;
 
   // ===========================================================================
   // ASSERTIONS
@@ -519,7 +419,8 @@ module lrc_axi_out_read
 
   // pieces stay inside one 128-byte block
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      issue |-> piece_beats != '0 && (piece_end - {1'b0, cur}) <= 13'd128);
+      issue |-> piece.beats != '0 && piece.byte_count != '0 && piece.byte_count <= 8'd128 &&
+      9'(piece.address[6:0]) + 9'(piece.byte_count) <= 9'd128);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       take_valid && !take_phantom && !take_np |-> rd_tag_valid);

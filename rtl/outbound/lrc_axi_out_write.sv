@@ -1,4 +1,4 @@
-// Outbound write path: AW decode, W chunks and posted write runs.
+// Outbound write path: AW decode, write tickets, W chunks and posted write runs.
 module lrc_axi_out_write
   import lrc_pkg::*;
   import lrc_outbound_pkg::*;
@@ -41,6 +41,7 @@ module lrc_axi_out_write
 );
 
   localparam int unsigned CHUNK_BEATS = 4;
+  localparam int unsigned OWED_LIMIT = 64;  // owed W beats that hold AW
   localparam int unsigned CHUNK_DW = CHUNK_BEATS * DW_PER_BEAT;
   localparam int unsigned POS_BITS = $clog2(CHUNK_DW);
 
@@ -57,6 +58,13 @@ module lrc_axi_out_write
   logic     dec_advance;
   decoded_t dec;
   logic     decode_busy;
+  logic     request_ready;
+  logic     ticket_room;
+  logic     owed_ok;
+  logic     aw_take;
+
+  assign aw_ready = request_ready && ticket_room && owed_ok;
+  assign aw_take  = s_axi_req.aw_valid && aw_ready;
 
   lrc_axi_out_decode #(
       .axi_req_t(axi_req_t),
@@ -68,13 +76,90 @@ module lrc_axi_out_write
       .settings     (settings),
       .now          (now),
       .s_axi_req    (s_axi_req),
-      .request_valid(s_axi_req.aw_valid),
-      .request_ready(aw_ready),
+      .request_valid(s_axi_req.aw_valid && ticket_room && owed_ok),
+      .request_ready(request_ready),
       .decoded_valid(dec_valid),
       .decoded_ready(dec_ready),
       .decoded      (dec),
+      // verilator lint_off PINCONNECTEMPTY
+      // the burst shape is for reads
+      .shape        (),
+      // verilator lint_on PINCONNECTEMPTY
       .busy         (decode_busy)
   );
+
+  // ===========================================================================
+  // WRITE TICKETS
+  // ===========================================================================
+  // The ticket leaves from the AW register, so a write's deadline runs in
+  // lrc_tag_tracker while it still waits behind an earlier burst. Its beat
+  // count also holds the W beats still owed to earlier AWs, because the
+  // drain takes those first. AW waits while OWED_LIMIT or more beats are
+  // owed, so that a healthy queue does not reach its shortened deadline at
+  // small timeouts.
+  typedef struct packed {
+    axi_id_t     id;
+    logic [31:0] time_stamp;
+    logic [8:0]  beats;
+  } write_ticket_t;
+
+  write_ticket_t       ticket_in;
+  write_ticket_t       ticket_out;
+  logic                ticket_take;
+  logic          [9:0] owed;  // W beats of accepted AWs not yet taken
+  logic          [9:0] owed_next;
+  logic          [1:0] ticketed;  // AWs in the decode stage whose ticket has left
+  logic                w_take;
+
+  assign ticket_in.id         = ID_BITS'(s_axi_req.aw.id);
+  assign ticket_in.time_stamp = now;
+  assign ticket_in.beats      = {1'b0, s_axi_req.aw.len} + 9'(owed) + 9'd1;
+
+  lrc_fifo #(
+      .T    (write_ticket_t),
+      .DEPTH(2)
+  ) u_ticket (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (aw_take),
+      .in_ready (ticket_room),
+      .in_data  (ticket_in),
+      .out_valid(ticket_valid),
+      .out_ready(ticket_ready),
+      .out_data (ticket_out),
+      // verilator lint_off PINCONNECTEMPTY
+      // the fill level is not needed
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign ticket_take  = ticket_valid && ticket_ready;
+  assign ticket_id    = ticket_out.id;
+  assign ticket_time  = ticket_out.time_stamp;
+  assign ticket_beats = ticket_out.beats;
+
+  always_comb begin
+    owed_next = owed;
+    if (aw_take) begin
+      owed_next = owed_next + 10'(s_axi_req.aw.len) + 10'd1;
+    end
+    if (w_take) begin
+      owed_next = owed_next - 10'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed     <= '0;
+      owed_ok  <= 1'b0;
+      ticketed <= '0;
+    end else begin
+      owed     <= owed_next;
+      owed_ok  <= owed_next < 10'(OWED_LIMIT);
+      ticketed <= ticketed + 2'(ticket_take) - 2'(dec_advance);
+    end
+  end
 
   // ===========================================================================
   // ACTIVE COMMAND
@@ -92,12 +177,10 @@ module lrc_axi_out_write
   tlp_hdr_t        cmd_np_header;
   logic     [ 3:0] cmd_dw_lane;
 
-  assign dec_ready    = (!cmd_valid || cmd_finish) && ticket_ready;
-  assign dec_advance  = dec_valid && dec_ready;
-  assign ticket_valid = dec_valid && (!cmd_valid || cmd_finish);
-  assign ticket_id    = dec.command.id;
-  assign ticket_time  = dec.command.accepted;
-  assign ticket_beats = {1'b0, dec.command.len} + 9'd1;
+  // An AW becomes the active command only once its ticket has left, so its
+  // done event never overtakes the ticket.
+  assign dec_ready   = (!cmd_valid || cmd_finish) && ticketed != '0;
+  assign dec_advance = dec_valid && dec_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,7 +218,6 @@ module lrc_axi_out_write
   logic        [                     12:0] wrap_base;
   logic        [                      1:0] chunk_lines_log;
   logic                                    chunk_open;
-  logic                                    w_take;
   logic                                    w_last;
   logic                                    chunk_end;
   logic                                    marker_needed;
@@ -522,7 +604,7 @@ module lrc_axi_out_write
     end
   end
 
-  assign busy = decode_busy || cmd_valid || fill_valid || emit_valid;
+  assign busy = decode_busy || ticket_valid || cmd_valid || fill_valid || emit_valid;
 
   // ===========================================================================
   // ASSERTIONS
@@ -541,6 +623,12 @@ module lrc_axi_out_write
       p_valid && !p_ready |=> p_valid && $stable(
       p_tlp
   ));
+
+  // a ticket is never counted for an AW that is not in the decode stage
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ticketed <= 2'd2);
+
+  // every W beat taken is owed to an accepted AW
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) w_take |-> owed != '0);
 
   // W last matches the burst length
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

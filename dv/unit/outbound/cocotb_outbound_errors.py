@@ -24,7 +24,7 @@ async def test_latency(dut):
         await tb.drain_all()
         accepted = tb.ar_log[-1]["cycle"]
         offered = [c for c in tb.np_offer_cycles if c >= accepted][0]
-        tb.check(offered - accepted <= 3, f"AR to MRd {offered - accepted} cycles")
+        tb.check(offered - accepted <= 4, f"AR to MRd {offered - accepted} cycles")
         released = tb.release_cycles[-1]
         first_r = [c for c in tb.r_valid_cycles if c >= released][0]
         tb.check(first_r - released <= 3, f"release to RVALID {first_r - released} cycles")
@@ -383,12 +383,15 @@ async def test_write_deadline_budget(dut):
         stalled = await contain_at_stall(tb, timeout + 200)
         tb.check(stalled is not None, f"{beats} beats of size {size}: no stalled write reported")
         await tb.drain_all(2 * timeout)
-        accepted = tb.b_log[start]["start"] if len(tb.b_log) > start else 0
+        starts = {b["id"]: b["start"] for b in tb.b_log[start:]}
+        accepted = starts.get(3, 0)
         if stalled is not None:
             # the documented deadline is the timeout, or acceptance + timeout + 64 - 24 - 16 - 2 x beats
-            # when that is earlier
+            # when that is earlier, and the beats of the queued write include those still owed to the
+            # first one at its AW, at most 63
             deadline = accepted + timeout + min(0, 64 - 24 - 16 - 2 * beats)
-            tb.check(deadline <= stalled <= deadline + 4,
+            queued = starts.get(4, 0) + timeout + min(0, 64 - 24 - 16 - 2 * (1 + min(beats, 63)))
+            tb.check(min(deadline, queued) <= stalled <= deadline + 4,
                      f"{beats} beats of size {size}: reported {stalled - accepted} cycles after AW, "
                      f"deadline {deadline - accepted}")
         for b in tb.b_log[start:]:
