@@ -173,11 +173,12 @@ Each piece is one tag and one TLP inside one 128-byte-aligned block:
   wrap base, so a wrap inside one block gives two pieces.
 - FIXED: every beat is a piece.
 
-A piece ends at the lower of (address | mask) + 1 and the end of the walk. The
-mask is the 128-byte block, the wrap region when that is smaller, or the beat
-for FIXED. AXI wrap lengths are powers of two, so the smaller region is always
-a mask. Beat count, DW length, byte count, byte enables and the next address
-follow from the two ends with parallel subtracts. While the piece in the
+The last byte of a piece is the lower of address | mask and the last byte of
+the walk. The mask is the 128-byte block, the wrap region when that is
+smaller, or the beat for FIXED. AXI wrap lengths are powers of two, so the
+smaller region is always a mask. Beat count, DW length, byte count and byte
+enables are worked out for both candidate ends beside the compare, which only
+selects between them. While the piece in the
 register waits for its tag and the output, the next piece is worked out from
 its next address, and the register moves on at the issue, so pieces of one
 burst still leave one per cycle.

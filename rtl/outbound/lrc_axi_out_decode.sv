@@ -7,22 +7,22 @@ module lrc_axi_out_decode
     parameter bit WRITE = 1'b0,  // decode AW, else AR
     parameter int unsigned LIMIT = 2  // requests held here, 1 or 2
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  settings_t        settings,
-    input  logic      [31:0] now,
+    input  logic               clk,
+    input  logic               rst_n,
+    input  settings_t          settings,
+    input  logic        [31:0] now,
     // verilator lint_off UNUSEDSIGNAL
     // Only the address channel of this path is read.
-    input  axi_req_t         s_axi_req,
+    input  axi_req_t           s_axi_req,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic             request_valid,
-    output logic             request_ready,
+    input  logic               request_valid,
+    output logic               request_ready,
     // matched request with its translation and route
-    output logic             decoded_valid,
-    input  logic             decoded_ready,
-    output decoded_t         decoded,
-    output read_shape_t      shape,    // burst shape, AR only
-    output logic             busy
+    output logic               decoded_valid,
+    input  logic               decoded_ready,
+    output decoded_t           decoded,
+    output read_shape_t        shape,          // burst shape, AR only
+    output logic               busy
 );
 
   // ===========================================================================
@@ -158,30 +158,31 @@ module lrc_axi_out_decode
     logic        [12:0] wrap_size;
     logic        [11:0] wrap_mask;
     logic        [14:0] burst_bytes;
+    logic        [11:0] start;
 
     always_comb begin
-      wrap_size              = 13'({1'b0, head.len} + 9'd1) << head.size;
-      wrap_mask              = 12'(wrap_size - 13'd1);
-      burst_bytes            = 15'({1'b0, head.len} + 9'd1) << head.size;
-      head_shape             = '0;
-      head_shape.size        = head.size;
-      head_shape.fixed       = head.burst == AXI_BURST_FIXED;
-      head_shape.wrap        = head.burst == AXI_BURST_WRAP;
-      head_shape.size_mask   = 7'((8'd1 << head.size) - 8'd1);
-      head_shape.start       = head.address[11:0] & ~{5'd0, head_shape.size_mask};
-      head_shape.wrap_base   = head.address[11:0] & ~wrap_mask;
-      head_shape.wrap_end    = {1'b0, head_shape.wrap_base} + wrap_size;
-      head_shape.end_mask    = 7'h7F;
-      head_shape.walk_end    = {3'd0, head_shape.start} + burst_bytes;
+      wrap_size             = 13'({1'b0, head.len} + 9'd1) << head.size;
+      wrap_mask             = 12'(wrap_size - 13'd1);
+      burst_bytes           = 15'({1'b0, head.len} + 9'd1) << head.size;
+      start                 = head.address[11:0] & ~{5'd0, 7'((8'd1 << head.size) - 8'd1)};
+      head_shape            = '0;
+      head_shape.size       = head.size;
+      head_shape.fixed      = head.burst == AXI_BURST_FIXED;
+      head_shape.wrap       = head.burst == AXI_BURST_WRAP;
+      head_shape.size_mask  = 7'((8'd1 << head.size) - 8'd1);
+      head_shape.wrap_base  = head.address[11:0] & ~wrap_mask;
+      head_shape.wrap_last  = head_shape.wrap_base | wrap_mask;
+      head_shape.start_last = start - 12'd1;
+      head_shape.end_mask   = 7'h7F;
+      head_shape.walk_last  = {3'd0, start} + burst_bytes - 15'd1;
       if (head_shape.fixed) begin
-        head_shape.end_mask = head_shape.size_mask;
-        head_shape.walk_end = '1;
+        head_shape.end_mask  = head_shape.size_mask;
+        head_shape.walk_last = '1;
       end else if (head_shape.wrap) begin
         if (wrap_size < 13'd128) begin
           head_shape.end_mask = wrap_mask[6:0];
         end
-        head_shape.walk_end = (head_shape.start == head_shape.wrap_base) ?
-            {2'd0, head_shape.wrap_end} : '1;
+        head_shape.walk_last = (start == head_shape.wrap_base) ? {3'd0, head_shape.wrap_last} : '1;
       end
     end
 

@@ -3,8 +3,8 @@ module lrc_axi_out_piece
   import lrc_outbound_pkg::*;
 (
     input  logic        [11:0] address,
-    input  logic        [ 8:0] left,      // beats still to cover
-    input  logic        [14:0] walk_end,
+    input  logic        [ 8:0] left,       // beats still to cover
+    input  logic        [14:0] walk_last,
     // verilator lint_off UNUSEDSIGNAL
     // The walk end comes on its own port, so it can move at the wrap.
     input  read_shape_t        shape,
@@ -12,58 +12,74 @@ module lrc_axi_out_piece
     output read_piece_t        piece
 );
 
-  logic [11:0] aligned;
-  logic [12:0] region_end;
-  logic        walk_ends;
-  logic [12:0] piece_end;
-  logic [12:0] span;
-  logic [ 1:0] last_byte;
-  logic [10:0] end_dw;
-  logic [ 3:0] first_mask;
-  logic [ 3:0] last_mask;
-  logic        wraps;
+  typedef struct packed {
+    logic [7:0] beats;
+    logic [7:0] byte_count;
+    logic [5:0] length;
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+  } sizes_t;
+
+  // Sizes of a piece from its first to its last byte inside one block
+  function automatic sizes_t sizes(input logic [6:0] first, input logic [6:0] last,
+                                   input logic [6:0] size_mask, input logic [2:0] size);
+    sizes_t       result;
+    logic   [6:0] span;
+    logic   [3:0] first_mask;
+    logic   [3:0] last_mask;
+    span              = last - (first & ~size_mask);
+    result.beats      = 8'(span >> size) + 8'd1;
+    result.byte_count = 8'(last - first) + 8'd1;
+    result.length     = 6'(last[6:2] - first[6:2]) + 6'd1;
+    first_mask        = 4'hF << first[1:0];
+    last_mask         = 4'hF >> (2'd3 - last[1:0]);
+    if (last[6:2] == first[6:2]) begin
+      result.first_be = first_mask & last_mask;
+      result.last_be  = 4'h0;
+    end else begin
+      result.first_be = first_mask;
+      result.last_be  = last_mask;
+    end
+    return result;
+  endfunction
 
   // END OF THE PIECE
-  // Both ends are compared at once instead of cutting the walk by beat
-  // counts, so only one add and one compare sit ahead of the subtracts.
-  assign aligned    = address & ~{5'd0, shape.size_mask};
-  assign region_end = {1'b0, address | {5'd0, shape.end_mask}} + 13'd1;
-  assign walk_ends  = walk_end <= {2'b00, region_end};
-  assign piece_end  = walk_ends ? walk_end[12:0] : region_end;
+  // A piece ends at the last byte of its region or of the walk, whichever is
+  // lower. The sizes are worked out for both ends beside the compare, so the
+  // compare only selects.
+  logic   [11:0] region_last;
+  logic          walk_ends;
+  sizes_t        region_sizes;
+  sizes_t        walk_sizes;
+  sizes_t        chosen;
+  logic          wraps;
 
-  // SIZES
-  assign span      = piece_end - {1'b0, aligned};
-  assign last_byte = piece_end[1:0] - 2'd1;
-  assign end_dw    = 11'((piece_end + 13'd3) >> 2);
-
-  assign wraps = shape.wrap && !walk_ends && piece_end == shape.wrap_end;
+  assign region_last  = address | {5'd0, shape.end_mask};
+  assign walk_ends    = walk_last <= {3'd0, region_last};
+  assign region_sizes = sizes(address[6:0], region_last[6:0], shape.size_mask, shape.size);
+  assign walk_sizes   = sizes(address[6:0], walk_last[6:0], shape.size_mask, shape.size);
+  assign chosen       = walk_ends ? walk_sizes : region_sizes;
+  assign wraps        = shape.wrap && !walk_ends && region_last == shape.wrap_last;
 
   always_comb begin
-    piece            = '0;
-    piece.address    = address;
-    piece.beats      = 8'(span >> shape.size);
-    piece.byte_count = piece_end[7:0] - address[7:0];
-    piece.length     = 6'(end_dw - {1'b0, address[11:2]});
-    first_mask       = 4'hF << address[1:0];
-    last_mask        = 4'hF >> (2'd3 - last_byte);
-    if (piece.length == 6'd1) begin
-      piece.first_be = first_mask & last_mask;
-      piece.last_be  = 4'h0;
-    end else begin
-      piece.first_be = first_mask;
-      piece.last_be  = last_mask;
-    end
+    piece                = '0;
+    piece.address        = address;
+    piece.beats          = chosen.beats;
+    piece.byte_count     = chosen.byte_count;
+    piece.length         = chosen.length;
+    piece.first_be       = chosen.first_be;
+    piece.last_be        = chosen.last_be;
 
     // next piece
-    piece.last          = shape.fixed ? left == 9'd1 : walk_ends;
-    piece.next_left     = left - 9'd1;
-    piece.next_address  = piece_end[11:0];
-    piece.next_walk_end = walk_end;
+    piece.last           = shape.fixed ? left == 9'd1 : walk_ends;
+    piece.next_left      = left - 9'd1;
+    piece.next_address   = region_last + 12'd1;
+    piece.next_walk_last = walk_last;
     if (shape.fixed) begin
       piece.next_address = address;
     end else if (wraps) begin
-      piece.next_address  = shape.wrap_base;
-      piece.next_walk_end = {3'd0, shape.start};
+      piece.next_address   = shape.wrap_base;
+      piece.next_walk_last = {3'd0, shape.start_last};
     end
   end
 

@@ -109,22 +109,22 @@ module lrc_axi_out_read
   // ===========================================================================
   // Translation and route come registered from the decode stage, and the
   // first piece is worked out beside them, so the issue cycle only selects.
-  logic                           gen_valid;
-  logic                           gen_pop;
-  logic                           gen_load;
-  logic         [    ID_BITS-1:0] gen_id;
-  logic         [           11:0] gen_address;
-  logic         [            8:0] gen_beats;
-  logic         [            2:0] gen_size;
-  logic         [            1:0] gen_burst;
-  logic         [           31:0] gen_time;
-  window_kind_e                   gen_kind;
-  route_e                         gen_route;
-  logic         [           51:0] gen_page;
-  logic                           gen_above_4g;
-  tlp_hdr_t                       gen_np_header;
-  read_shape_t                    gen_shape;
-  route_e                         route;
+  logic                       gen_valid;
+  logic                       gen_pop;
+  logic                       gen_load;
+  logic         [ID_BITS-1:0] gen_id;
+  logic         [       11:0] gen_address;
+  logic         [        8:0] gen_beats;
+  logic         [        2:0] gen_size;
+  logic         [        1:0] gen_burst;
+  logic         [       31:0] gen_time;
+  window_kind_e               gen_kind;
+  route_e                     gen_route;
+  logic         [       51:0] gen_page;
+  logic                       gen_above_4g;
+  tlp_hdr_t                   gen_np_header;
+  read_shape_t                gen_shape;
+  route_e                     route;
 
   assign dec_ready = !gen_valid || gen_pop;
   assign gen_load  = dec_valid && dec_ready;
@@ -172,19 +172,19 @@ module lrc_axi_out_read
   read_piece_t piece;
 
   lrc_axi_out_piece u_first_piece (
-      .address (dec.command.address[11:0]),
-      .left    ({1'b0, dec.command.len} + 9'd1),
-      .walk_end(dec_shape.walk_end),
-      .shape   (dec_shape),
-      .piece   (first_piece)
+      .address  (dec.command.address[11:0]),
+      .left     ({1'b0, dec.command.len} + 9'd1),
+      .walk_last(dec_shape.walk_last),
+      .shape    (dec_shape),
+      .piece    (first_piece)
   );
 
   lrc_axi_out_piece u_next_piece (
-      .address (piece.next_address),
-      .left    (piece.next_left),
-      .walk_end(piece.next_walk_end),
-      .shape   (gen_shape),
-      .piece   (next_piece)
+      .address  (piece.next_address),
+      .left     (piece.next_left),
+      .walk_last(piece.next_walk_last),
+      .shape    (gen_shape),
+      .piece    (next_piece)
   );
 
   always_ff @(posedge clk) begin

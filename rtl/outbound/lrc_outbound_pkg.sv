@@ -133,31 +133,31 @@ package lrc_outbound_pkg;
   // READ PIECES
   // ===========================================================================
   // Shape of an AR burst, worked out before its first piece. Every piece ends
-  // at (address | end_mask) + 1 or at the end of the walk, whichever is lower.
+  // at address | end_mask or at the last byte of the walk, whichever is lower.
   typedef struct packed {
     logic [2:0]  size;
     logic        fixed;
     logic        wrap;
-    logic [6:0]  size_mask;    // beat bytes less one
-    logic [6:0]  end_mask;     // 128-byte block, the smaller wrap region, or the beat when FIXED
+    logic [6:0]  size_mask;   // beat bytes less one
+    logic [6:0]  end_mask;    // 128-byte block, the smaller wrap region, or the beat when FIXED
     logic [11:0] wrap_base;
-    logic [12:0] wrap_end;
-    logic [11:0] start;        // first address aligned to the beat, end of the walk after the wrap
-    logic [14:0] walk_end;     // end of the first walk, out of reach when it wraps first
+    logic [11:0] wrap_last;   // last byte of the wrap region
+    logic [11:0] start_last;  // byte before the aligned start, end of the walk after the wrap
+    logic [14:0] walk_last;   // last byte of the first walk, out of reach when it wraps first
   } read_shape_t;
 
   // One read piece: one tag and one TLP inside one 128-byte block
   typedef struct packed {
-    logic [11:0] address;      // first byte
-    logic [5:0]  length;       // DW
+    logic [11:0] address;         // first byte
+    logic [5:0]  length;          // DW
     logic [3:0]  first_be;
     logic [3:0]  last_be;
     logic [7:0]  byte_count;
     logic [7:0]  beats;
     logic        last;
     logic [11:0] next_address;
-    logic [8:0]  next_left;    // beats after this piece, FIXED only
-    logic [14:0] next_walk_end;
+    logic [8:0]  next_left;       // beats after this piece, FIXED only
+    logic [14:0] next_walk_last;
   } read_piece_t;
 
 endpackage
