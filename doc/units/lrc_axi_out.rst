@@ -178,10 +178,10 @@ the walk. The mask is the 128-byte block, the wrap region when that is
 smaller, or the beat for FIXED. AXI wrap lengths are powers of two, so the
 smaller region is always a mask. Beat count, DW length, byte count and byte
 enables are worked out for both candidate ends beside the compare, which only
-selects between them. While the piece in the
-register waits for its tag and the output, the next piece is worked out from
-its next address, and the register moves on at the issue, so pieces of one
-burst still leave one per cycle.
+selects between them. While the piece in the register waits for its tag and
+the output, the next piece is worked out from its next address, and the
+register moves on at the issue, so pieces of one burst still leave one per
+cycle.
 
 Narrow beats are covered by their own bytes only. The ticket leaves before the
 first piece, so the answer side holds the request while no tag is free. It
@@ -194,9 +194,12 @@ after the AR handshake.
 
 An accepted AR has no ticket until every piece of the AR ahead of it is taken,
 and its deadline runs from the handshake. When no tag is free, its ticket
-comes when the AR ahead times out and sends its rest as phantom pieces. The
-read answer budget of lrc_tag_tracker covers one such AR, so the decode stage
-of AR holds one request, not two as for AW.
+comes when the AR ahead times out and sends its rest as phantom pieces. In
+timeout storms on the unit testbench such a ticket reached lrc_tag_tracker
+between 23 cycles before and 7 cycles after the AR's deadline. A second AR
+held without a ticket would be late by the phantom pieces of the first, so the
+decode stage of AR holds one request, not two as for AW. The cost is one AR
+every three cycles at most, which only reads of one or two beats reach.
 
 When ``drain`` rises, or lrc_tag_tracker raises ``read_abandon`` because the
 current read expired before all its pieces got tags, the rest of the burst is
@@ -302,4 +305,6 @@ Verification section. ``test_latency`` checks the budget from the AR
 handshake to the first NP beat offered. ``test_queued_write_deadline``
 stalls a write of 1 to 16 beats behind withheld posted credits with one or two
 writes of up to 256 beats accepted right behind it, and checks that every B is
-SLVERR within the timeout plus 64.
+SLVERR within the timeout plus 64. ``test_queued_writes_healthy`` queues
+writes of up to 256 beats back to back with posted credits free at a timeout
+of 1,500 and checks that ``write_stalled`` never rises.
