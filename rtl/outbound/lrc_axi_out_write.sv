@@ -521,10 +521,22 @@ module lrc_axi_out_write
   assign run_done = p_take && run_eop;
   assign find     = emit_valid && !emit_marker && !discard && found && (!run_valid || run_done);
 
+  // The requester ID is held here, so no path runs from the settings port to
+  // p_tlp. A new bus number applies one cycle later.
+  logic [15:0] requester_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requester_id <= '0;
+    end else begin
+      requester_id <= settings.requester_id;
+    end
+  end
+
   always_comb begin
     p_tlp                  = '0;
     p_tlp.hdr.fmt_type     = emit_above_4g ? FT_MWR64 : FT_MWR32;
-    p_tlp.hdr.requester_id = settings.requester_id;
+    p_tlp.hdr.requester_id = requester_id;
     p_tlp.hdr.length       = 10'(run_length);
     p_tlp.hdr.first_be     = run_first_be;
     p_tlp.hdr.last_be      = run_last_be;
