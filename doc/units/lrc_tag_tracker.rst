@@ -602,8 +602,8 @@ or the older of two reads on AXI IDs 0 and 1 first, with R idle.
      - budget
      - measured
    * - AR handshake to first MRd beat offered
-     - 3 cycles
-     - 3
+     - 4 cycles
+     - 4
    * - release of a one-line completion of a one-tag request to first RVALID
      - 3 cycles
      - 3
