@@ -14,6 +14,11 @@ export LRC_BLACKBOXES
 export SYNTH_CANONICALIZE_TCL = $(LRC_ROOT)/syn/blackbox_units.tcl
 endif
 
+# ABC did not finish the tag tracker flat, so its submodules are mapped one by one
+ifeq ($(LRC_UNIT),lrc_tag_tracker)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES      = $(LRC_SOURCES)
 export SDC_FILE           = $(LRC_ROOT)/syn/constraint.sdc

@@ -11,7 +11,11 @@ quarantine of timed-out tags and the drain are handled here.
 Source files are listed in ``rtl/outbound/outbound.f``:
 
 - ``lrc_tag_tracker.sv``: time base, deadline offset, AXI response and status.
-- ``lrc_tag_table.sv``: tag pools, completion checks, releases, quarantine, ring accounting.
+- ``lrc_tag_table.sv``: tag flags, takes, release cycle, finish events, quarantine, queries of the read engine.
+- ``lrc_tag_table_free.sv``: free read tag collection.
+- ``lrc_tag_table_lookup.sv``: completion lookups.
+- ``lrc_tag_table_release.sv``: second release stage, progress, CRS retries, error report.
+- ``lrc_tag_table_records.sv``: arrival records and free pointer.
 - ``lrc_tag_order.sv``: read ticket slots, tag lists, oldest-ready pick.
 - ``lrc_tag_read.sv``: beat planner, ring reads, R output.
 - ``lrc_tag_write.sv``: write ticket slots, early and completion B, write deadlines, park deadline.
@@ -189,9 +193,10 @@ leaves, so the write side can offer it in the next cycle.
 Storage
 -------
 
-We keep in flops only what is looked at for many tags in one cycle, or by a
-release or cancel in its own cycle. Everything else is read by tag number
-from register files (``lrc_regfile``) with a registered read.
+We keep in flops only one-bit tag state: the flags that are looked at for
+many tags in one cycle, and the few that the release cycle needs. Every
+multi-bit field is read by tag number from register files (``lrc_regfile``)
+with a registered read.
 
 .. list-table::
    :header-rows: 1
@@ -201,14 +206,29 @@ from register files (``lrc_regfile``) with a registered read.
      - kind
      - contents
    * - tag flags
-     - flops
-     - allocated, sent, complete, released, split, quarantined, expired, to be freed, life bit, status
-   * - release fields
-     - flops
-     - kind, configuration flag, lower address, length, arrived DWs, CRS retries of the eight non-posted tags
+     - flops, one bit per tag
+     - allocated, sent, complete, released, split, quarantined, expired, to be freed, life bit, crosses the 64-byte boundary
+   * - non-posted tag state
+     - flops, per non-posted tag
+     - write, may be re-issued after CRS, re-issued before (one bit each), and the DW of the request address (5 bits), which the ring base of its completion needs in the release cycle
    * - request fields
      - four register files, 256 by 45 bits (two ``fakeregfile_128x64`` each)
      - kind, configuration flag, lower address, byte count, length and the piece shapes worked out at the take. Three copies serve the lookups and one the read engine
+   * - release shape
+     - register file, 256 by 13 bits (flops behind the wrapper)
+     - lower address and length, read by the release
+   * - cancel length
+     - register file, 256 by 6 bits (flops behind the wrapper)
+     - length, read by a cancel
+   * - progress
+     - register file, 256 by 9 bits (flops behind the wrapper)
+     - arrived DWs and status, read and written back by the release
+   * - read status
+     - register file, 256 by 3 bits (flops behind the wrapper)
+     - status, written with the progress and read by the read engine
+   * - CRS retries
+     - register file, 8 by 8 bits (flops behind the wrapper)
+     - retries of each non-posted tag
    * - ring bases
      - two register files, 256 by 13 bits (flops behind the wrapper)
      - ring position of the first and of the second piece
@@ -216,13 +236,61 @@ from register files (``lrc_regfile``) with a registered read.
      - register file, 1,024 by 16 bits (eight ``fakeregfile_128x64``)
      - tag, life bit, length and drop mark, read at the head one cycle ahead
 
+A release is handled in two stages. In the release cycle the table decides
+from flags alone whether the completion fits, ends the tag or is re-issued,
+so ``complete_valid`` and the ring base leave in that cycle. The flags are
+enough because a memory read is whole or cut once at the 64-byte boundary
+(the lookup checked the lengths). A first piece ends the tag unless its
+length stops at the boundary, and a second piece always ends it. Kind comes
+from the tag number (read tags serve memory reads only) and the write flag
+of the non-posted tags.
+
+In the next cycle the release shape, the progress and the retry count of the
+tag arrive from the register files. The arrived DWs and the status are
+updated and written back, the DWs that will never arrive are returned, the
+arrival record is written and an unexpected completion is reported. A
+release of the same tag in the cycle of the write-back reads the old row, so
+the new one reaches it through a bypass register. Before the first release
+of a tag its progress is taken as zero and SC, so nothing is written at the
+take.
+
+The lower address of a first piece is checked in the second stage. A copy
+that differs can only come from an earlier life of the tag, because the
+lookup compared it with the tag that was outstanding then. Its data is
+dropped, it is reported like a copy that does not fit, and the tag takes
+status CA, so that its answer is SLVERR. The tag's own completion is then
+dropped as unexpected. A read that starts its first beat in the release cycle
+has already taken the data (see the limits below).
+
+Table of a completion through the tracker, for a one-tag read that waits in
+the planner:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - cycle
+     - step
+   * - T
+     - release, flags decide, tag completes, ring base written, planner reads the first ring line
+   * - T + 1
+     - second stage: progress read back and written, record written, lower address checked
+   * - T + 2
+     - ring line returns
+   * - T + 3
+     - R register, RVALID
+
 The read engine names the tag it will need in the next cycle (``r_query_tag``)
 and gets every field registered. Changes to that tag in the same cycle come
 through bypass registers, because a register file returns the old row when a
-row is read and written together. Once the first beat of a tag is planned, the
+row is read and written together. The status of a tag released in the query
+cycle is taken from the second stage. Once the first beat of a tag is planned, the
 engine holds the tag's ring fields itself and asks for the next piece's tag.
 A tag that follows a one-beat tag of the same burst therefore waits one
 cycle.
+
+The write engine needs the status of non-posted tags only. It keeps one bit
+per non-posted tag, set from the completing release.
 
 Read answers
 ------------

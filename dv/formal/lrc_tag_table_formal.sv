@@ -244,7 +244,6 @@ module lrc_tag_table_formal
       .r_length         (),
       .b_query_tag      ('0),
       .b_complete       (),
-      .b_status         (),
       .r_consume_valid  (finish_valid[0]),
       .r_consume_tag    (finish_tag[0]),
       .r_timeout_valid  (finish_valid[1]),
@@ -255,6 +254,7 @@ module lrc_tag_table_formal
       .b_timeout_tag    (finish_tag[3]),
       .complete_valid   (complete_valid),
       .complete_tag     (complete_tag),
+      .complete_ok      (),
       .cpl_ring_free_ptr(cpl_ring_free_ptr),
       .quarantine_count (quarantine_count),
       .err              (err)
@@ -431,8 +431,8 @@ module lrc_tag_table_formal
     logic [2:0] found;
     found = '0;
     for (int slot = 0; slot < FIFO_DEPTH; slot++) begin
-      if (3'(slot) < u_table.u_free.count &&
-          u_table.u_free.entries[wrap_index(4'(u_table.u_free.read_index) + 4'(slot))] == tag) begin
+      if (3'(slot) < u_table.u_free_tags.u_free.count &&
+          u_table.u_free_tags.u_free.entries[wrap_index(4'(u_table.u_free_tags.u_free.read_index) + 4'(slot))] == tag) begin
         found = found + 1'b1;
       end
     end
@@ -454,8 +454,7 @@ module lrc_tag_table_formal
       endcase
     end
 
-    assign holds.tag_match[tag] = u_table.allocated[tag] == busy[tag] && flags_ok &&
-        (!busy[tag] || u_table.arrived_dw[tag] == '0);
+    assign holds.tag_match[tag] = u_table.allocated[tag] == busy[tag] && flags_ok;
     if (tag < READ_TAGS) begin : g_read
       assign holds.pool_match[tag] = busy[tag] ?
           (!u_table.to_free[tag] && occurrences(tag_t'(tag)) == '0) :
@@ -466,12 +465,12 @@ module lrc_tag_table_formal
     end
   end
 
-  assign holds.fifo_shape = u_table.u_free.count <= 3'(FIFO_DEPTH) &&
-      u_table.u_free.read_index < 3'(FIFO_DEPTH) &&
-      u_table.u_free.write_index ==
-          wrap_index(4'(u_table.u_free.read_index) + 4'(u_table.u_free.count)) &&
-      u_table.u_free.out_valid == (u_table.u_free.count != '0) &&
-      (!u_table.u_free.in_ready || u_table.u_free.count != 3'(FIFO_DEPTH));
+  assign holds.fifo_shape = u_table.u_free_tags.u_free.count <= 3'(FIFO_DEPTH) &&
+      u_table.u_free_tags.u_free.read_index < 3'(FIFO_DEPTH) &&
+      u_table.u_free_tags.u_free.write_index ==
+          wrap_index(4'(u_table.u_free_tags.u_free.read_index) + 4'(u_table.u_free_tags.u_free.count)) &&
+      u_table.u_free_tags.u_free.out_valid == (u_table.u_free_tags.u_free.count != '0) &&
+      (!u_table.u_free_tags.u_free.in_ready || u_table.u_free_tags.u_free.count != 3'(FIFO_DEPTH));
   assign holds.np_next_match = (!u_table.np_next_valid ||
       (u_table.np_next >= tag_t'(READ_TAGS) && u_table.to_free[u_table.np_next])) &&
       (!settled || u_table.np_next_valid == |u_table.to_free[NUM_TAGS-1:READ_TAGS]) &&

@@ -129,4 +129,40 @@ package lrc_outbound_pkg;
     return tlp;
   endfunction
 
+  // ===========================================================================
+  // TAG FIELDS
+  // ===========================================================================
+  // Request fields of a tag, kept in register files, with the piece shapes of
+  // its completions worked out at the take
+  typedef struct packed {
+    request_kind_e kind;
+    logic          is_config;
+    logic [6:0]    lower;
+    logic [7:0]    byte_count;
+    logic [5:0]    length;
+    logic          crosses;        // a memory read cut at the 64-byte boundary
+    logic [5:0]    first_length;   // DW up to the boundary
+    logic [7:0]    second_count;   // byte count of the second piece
+    logic [5:0]    second_length;
+  } tag_fields_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The beat count belongs to the answer side.
+  function automatic tag_fields_t tag_fields(tag_info_t info);
+    tag_fields_t fields;
+    logic [7:0]  reach;
+    reach                = {1'b0, info.lower_address} + info.byte_count;
+    fields.kind          = info.kind;
+    fields.is_config     = info.is_config;
+    fields.lower         = info.lower_address;
+    fields.byte_count    = info.byte_count;
+    fields.length        = (info.kind == KIND_NP_WRITE) ? 6'd0 : info.length;
+    fields.crosses       = !info.lower_address[6] && reach > 8'd64;
+    fields.first_length  = 6'd16 - {2'b00, info.lower_address[5:2]};
+    fields.second_count  = reach - 8'd64;
+    fields.second_length = info.length - fields.first_length;
+    return fields;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
 endpackage

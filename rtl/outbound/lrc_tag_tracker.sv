@@ -76,6 +76,21 @@ module lrc_tag_tracker
 );
 
   // ===========================================================================
+  // DRAIN
+  // ===========================================================================
+  // Registered once here, so that no path runs from the drain port into the
+  // tracker. Every use below takes the registered copy.
+  drain_t drain_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else begin
+      drain_q <= drain;
+    end
+  end
+
+  // ===========================================================================
   // TIME BASE
   // ===========================================================================
   // A request must start its answer by acceptance plus the timeout plus 64,
@@ -116,7 +131,6 @@ module lrc_tag_tracker
   logic        [               5:0] r_length;
   logic        [TAG_INDEX_BITS-1:0] b_query_tag;
   logic                             b_complete;
-  logic        [               2:0] b_status;
   logic                             r_consume_valid;
   logic        [TAG_INDEX_BITS-1:0] r_consume_tag;
   logic                             r_timeout_valid;
@@ -133,6 +147,7 @@ module lrc_tag_tracker
   logic                             order_ready;
   logic                             complete_valid;
   logic        [TAG_INDEX_BITS-1:0] complete_tag;
+  logic                             complete_ok;
 
   lrc_tag_table #(
       .CFG(CFG)
@@ -140,7 +155,7 @@ module lrc_tag_tracker
       .clk              (clk),
       .rst_n            (rst_n),
       .settings         (settings),
-      .drain            (drain),
+      .drain            (drain_q),
       .rd_tag_valid     (table_rd_tag_valid),
       .rd_tag           (rd_tag),
       .np_tag_valid     (table_np_tag_valid),
@@ -176,7 +191,6 @@ module lrc_tag_tracker
       .r_length         (r_length),
       .b_query_tag      (b_query_tag),
       .b_complete       (b_complete),
-      .b_status         (b_status),
       .r_consume_valid  (r_consume_valid),
       .r_consume_tag    (r_consume_tag),
       .r_timeout_valid  (r_timeout_valid),
@@ -187,6 +201,7 @@ module lrc_tag_tracker
       .b_timeout_tag    (b_timeout_tag),
       .complete_valid   (complete_valid),
       .complete_tag     (complete_tag),
+      .complete_ok      (complete_ok),
       .cpl_ring_free_ptr(cpl_ring_free_ptr),
       .quarantine_count (quarantine_count),
       .err              (table_err)
@@ -214,7 +229,7 @@ module lrc_tag_tracker
   ) u_read (
       .clk            (clk),
       .rst_n          (rst_n),
-      .drain          (drain),
+      .drain          (drain_q),
       .now            (now),
       .timeout_offset (timeout_offset),
       .ticket_valid   (read_ticket_valid),
@@ -271,7 +286,7 @@ module lrc_tag_tracker
   ) u_write (
       .clk           (clk),
       .rst_n         (rst_n),
-      .drain         (drain),
+      .drain         (drain_q),
       .now           (now),
       .timeout_offset(timeout_offset),
       .ticket_valid  (write_ticket_valid),
@@ -288,9 +303,9 @@ module lrc_tag_tracker
       .park_expire   (park_expire),
       .complete_valid(complete_valid),
       .complete_tag  (complete_tag),
+      .complete_ok   (complete_ok),
       .query_tag     (b_query_tag),
       .tag_complete  (b_complete),
-      .tag_status    (b_status),
       .consume_valid (b_consume_valid),
       .consume_tag   (b_consume_tag),
       .timeout_valid (b_timeout_valid),

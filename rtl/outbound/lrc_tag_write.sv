@@ -32,9 +32,9 @@ module lrc_tag_write
     // tag state
     input logic complete_valid,
     input logic [TAG_INDEX_BITS-1:0] complete_tag,
+    input logic complete_ok,  // SC without EP
     output logic [TAG_INDEX_BITS-1:0] query_tag,
     input logic tag_complete,
-    input logic [2:0] tag_status,
     output logic consume_valid,
     output logic [TAG_INDEX_BITS-1:0] consume_tag,
     output logic timeout_valid,
@@ -239,19 +239,23 @@ module lrc_tag_write
     end
   end
 
-  // Completed NP tags. A tag can complete before its write is bound to a
-  // slot, so completion is kept per tag and cleared when the tag is taken.
+  // Completed NP tags and their status. A tag can complete before its write
+  // is bound to a slot, so completion is kept per tag and cleared when the
+  // tag is taken. A non-posted tag ends with its only completion.
   logic [NP_TAGS-1:0] np_done;
+  logic [NP_TAGS-1:0] np_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       np_done <= '0;
+      np_ok   <= '0;
     end else begin
       if (np_valid && !np_discard) begin
         np_done[np_index(np_tag)] <= 1'b0;
       end
       if (complete_valid && complete_tag >= tag_t'(NP_BASE)) begin
         np_done[np_index(complete_tag)] <= 1'b1;
+        np_ok[np_index(complete_tag)]   <= complete_ok;
       end
     end
   end
@@ -339,7 +343,7 @@ module lrc_tag_write
         answer_resp = AXI_RESP_SLVERR;
       end else if (tag_done[answer_slot]) begin
         consume_valid = answer;
-        answer_resp   = (tag_status == CPL_SC) ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+        answer_resp   = np_ok[np_index(tag[answer_slot])] ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
       end else begin
         timeout_valid = answer;
         answer_resp   = AXI_RESP_SLVERR;

@@ -6,6 +6,10 @@ lrc_axi_out_write.sv
 lrc_axi_out_park.sv
 lrc_axi_out.sv
 lrc_id_order.sv
+lrc_tag_table_free.sv
+lrc_tag_table_lookup.sv
+lrc_tag_table_release.sv
+lrc_tag_table_records.sv
 lrc_tag_table.sv
 lrc_tag_order.sv
 lrc_tag_read.sv
