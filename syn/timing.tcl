@@ -83,4 +83,30 @@ if {[llength $paths] > 0} {
   list_paths internal $paths
 }
 
+# Register to register, per submodule of a netlist synthesized with its
+# hierarchy kept: the worst path that ends inside each top-level instance
+foreach lib_cell [get_lib_cells */*] {
+  set is_lib([get_name $lib_cell]) 1
+}
+foreach cell [get_cells *] {
+  if {[info exists is_lib([get_property $cell ref_name])]} {
+    continue
+  }
+  set name [get_full_name $cell]
+  set inside {}
+  foreach item $storage {
+    if {[string match "$name/*" [get_full_name $item]]} {
+      lappend inside $item
+    }
+  }
+  if {[llength $inside] == 0} {
+    continue
+  }
+  set paths [find_timing_paths -path_delay max -from $storage -to $inside \
+    -group_path_count 5000 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $paths] > 0} {
+    list_paths "module" $paths
+  }
+}
+
 report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 1

@@ -41,7 +41,7 @@ The ports shared with lrc_axi_out are listed in its own table.
      - ``requester_id``, ``ten_bit_tag_enable``, ``cpl_timeout_cycles`` (a zero is taken as 26,650,000, 50 ms), ``crs_retry_count`` (zero sends no re-issue)
    * - ``drain``
      - in
-     - ``drain`` answers everything with SLVERR; ``link_reset`` returns tags, quarantine and ring accounting to reset values
+     - ``drain`` answers everything with SLVERR; ``link_reset`` returns tags, quarantine and ring accounting to reset values. Both are registered at the input and act one cycle later
    * - ``s_axi_req``, ``s_axi_resp``
      - in/out
      - reads BREADY and RREADY, drives B and R; the other response fields are zero
@@ -74,7 +74,7 @@ The ports shared with lrc_axi_out are listed in its own table.
      - tags held after a timeout until their completion arrives (9 bits)
    * - ``err``
      - out
-     - ``ERR_CPL_TIMEOUT`` once per timed-out request, ``ERR_UNEXPECTED_CPL`` with the header of a dropped release or of a release for a timed-out tag
+     - ``ERR_CPL_TIMEOUT`` once per timed-out request, ``ERR_UNEXPECTED_CPL`` with the header of a dropped release or of a release for a timed-out tag, two cycles after the release
    * - ``now``
      - out
      - free-running cycle count for the acceptance stamps in lrc_axi_out
@@ -193,10 +193,11 @@ leaves, so the write side can offer it in the next cycle.
 Storage
 -------
 
-We keep in flops only one-bit tag state: the flags that are looked at for
-many tags in one cycle, and the few that the release cycle needs. Every
-multi-bit field is read by tag number from register files (``lrc_regfile``)
-with a registered read.
+We keep in flops only one-bit tag state (the flags that are looked at for
+many tags in one cycle, and the few that the release cycle needs) and the
+lower address, which the release cycle checks. Every other multi-bit field
+is read by tag number from register files (``lrc_regfile``) with a
+registered read.
 
 .. list-table::
    :header-rows: 1
@@ -208,15 +209,18 @@ with a registered read.
    * - tag flags
      - flops, one bit per tag
      - allocated, sent, complete, released, split, quarantined, expired, to be freed, life bit, crosses the 64-byte boundary
-   * - non-posted tag state
-     - flops, per non-posted tag
-     - write, may be re-issued after CRS, re-issued before (one bit each), and the DW of the request address (5 bits), which the ring base of its completion needs in the release cycle
+   * - lower address
+     - flops, 7 bits per tag
+     - checked against a first piece and used for its ring base in the release cycle
+   * - non-posted tag flags
+     - flops, one bit per non-posted tag
+     - write, may be re-issued after CRS, re-issued before
    * - request fields
      - four register files, 256 by 45 bits (two ``fakeregfile_128x64`` each)
      - kind, configuration flag, lower address, byte count, length and the piece shapes worked out at the take. Three copies serve the lookups and one the read engine
-   * - release shape
-     - register file, 256 by 13 bits (flops behind the wrapper)
-     - lower address and length, read by the release
+   * - release length
+     - register file, 256 by 6 bits (flops behind the wrapper)
+     - length, read by the release
    * - cancel length
      - register file, 256 by 6 bits (flops behind the wrapper)
      - length, read by a cancel
@@ -237,13 +241,13 @@ with a registered read.
      - tag, life bit, length and drop mark, read at the head one cycle ahead
 
 A release is handled in two stages. In the release cycle the table decides
-from flags alone whether the completion fits, ends the tag or is re-issued,
-so ``complete_valid`` and the ring base leave in that cycle. The flags are
-enough because a memory read is whole or cut once at the 64-byte boundary
-(the lookup checked the lengths). A first piece ends the tag unless its
-length stops at the boundary, and a second piece always ends it. Kind comes
-from the tag number (read tags serve memory reads only) and the write flag
-of the non-posted tags.
+from the flags and the lower address whether the completion fits, ends the
+tag or is re-issued, so ``complete_valid`` and the ring base leave in that
+cycle. No length is needed, because a memory read is whole or cut once at
+the 64-byte boundary and the lookup checked the lengths. A first piece ends
+the tag unless its length stops at the boundary, and a second piece always
+ends it. Kind comes from the tag number (read tags serve memory reads only)
+and the write flag of the non-posted tags.
 
 In the next cycle the release shape, the progress and the retry count of the
 tag arrive from the register files. The arrived DWs and the status are
@@ -253,14 +257,6 @@ release of the same tag in the cycle of the write-back reads the old row, so
 the new one reaches it through a bypass register. Before the first release
 of a tag its progress is taken as zero and SC, so nothing is written at the
 take.
-
-The lower address of a first piece is checked in the second stage. A copy
-that differs can only come from an earlier life of the tag, because the
-lookup compared it with the tag that was outstanding then. Its data is
-dropped, it is reported like a copy that does not fit, and the tag takes
-status CA, so that its answer is SLVERR. The tag's own completion is then
-dropped as unexpected. A read that starts its first beat in the release cycle
-has already taken the data (see the limits below).
 
 Table of a completion through the tracker, for a one-tag read that waits in
 the planner:
@@ -274,7 +270,7 @@ the planner:
    * - T
      - release, flags decide, tag completes, ring base written, planner reads the first ring line
    * - T + 1
-     - second stage: progress read back and written, record written, lower address checked
+     - second stage: progress read back and written, record written
    * - T + 2
      - ring line returns
    * - T + 3
@@ -531,6 +527,10 @@ rest of a burst already half sent on R continues with SLVERR and all-ones.
 ``outbound_answered`` is high when both units hold no request and no response
 waits on B or R. ``link_reset`` then frees every tag, clears quarantine, the
 records, the reservation and the free pointer.
+
+The tracker registers ``drain`` at its input, so a drain or a link reset
+acts one cycle after lrc_err raises it, and no path runs from the port into
+the unit.
 
 Pipeline and latency
 --------------------

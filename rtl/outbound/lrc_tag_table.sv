@@ -96,8 +96,9 @@ module lrc_tag_table
   // TAG STATE
   // ===========================================================================
   // Only one-bit flags stay in flops: those that every cycle looks at for
-  // many tags, and those that a release must see in its own cycle. Every
-  // multi-bit field is read from register files, in the lookup, in the
+  // many tags, and those that a release must see in its own cycle. The lower
+  // address is the one field kept as well, because the release cycle checks
+  // it. Every other field is read from register files, in the lookup, in the
   // release stage after the release cycle, or a cycle ahead for the read
   // engine.
   logic [NUM_TAGS-1:0] allocated;
@@ -113,7 +114,7 @@ module lrc_tag_table
   logic [NP_TAGS-1:0]  np_write;
   logic [NP_TAGS-1:0]  retry_left;  // a configuration request that a CRS re-issues
   logic [NP_TAGS-1:0]  retried;
-  logic [4:0]          np_first_dw[NP_TAGS];  // DW of the address, where the ring base starts
+  logic [6:0]          lower[NUM_TAGS];
 
   assign tag_expired = expired;
 
@@ -235,10 +236,10 @@ module lrc_tag_table
   ) && !(rel_np && np_write[rel_np_index]);
   // A second copy of a piece passes lookup while the first is not yet
   // released. It is caught here against the released progress and dropped.
-  // The lower address of a first piece is checked in the next stage.
   assign rel_fits = allocated[rel_tag] && sent[rel_tag] && !complete[rel_tag] &&
-                    (rel_hdr.cpl_status != CPL_SC || rel_np || !rel_second ||
-                     rel_hdr.lower_address == 7'h40);
+                    (rel_hdr.cpl_status != CPL_SC || rel_np ||
+                     (rel_second ? rel_hdr.lower_address == 7'h40
+                                 : rel_hdr.lower_address == lower[rel_tag]));
   assign rel_accept = rel_take && rel_fits;
   assign rel_unfit = rel_take && !rel_fits;
   assign rel_crs_retry = rel_fits && rel_hdr.cpl_status == CPL_CRS && rel_np &&
@@ -248,12 +249,7 @@ module lrc_tag_table
                          (!rel_data || rel_np || rel_second || !crosses[rel_tag] || rel_whole);
   assign rel_bad = rel_hdr.cpl_status != CPL_SC || rel_hdr.ep;
   assign rel_status = rel_hdr.ep ? CPL_CA : rel_hdr.cpl_status;
-  // A fitting first piece of a memory read has the lower address of its tag.
-  // The completion of an I/O or configuration request has lower address 0,
-  // and its DW is placed at the DW of the request address.
-  assign rel_base = 13'(cpl_release.ring_pos) -
-                    (rel_second ? 13'd16 :
-                     rel_np ? 13'(np_first_dw[rel_np_index]) : 13'(rel_hdr.lower_address[6:2]));
+  assign rel_base = 13'(cpl_release.ring_pos) - (rel_second ? 13'd16 : 13'(lower[rel_tag][6:2]));
   assign rel_discard = quarantined[rel_tag] ||
                        (r_timeout_valid && r_timeout_tag == rel_tag) ||
                        (b_timeout_valid && b_timeout_tag == rel_tag);
@@ -271,7 +267,6 @@ module lrc_tag_table
   logic [              5:0] record_length;
   logic                     record_dropped;
   logic [RING_PTR_BITS-1:0] release_returned_dw;
-  logic [RING_PTR_BITS-1:0] dropped_dw;
   logic                     retry_update;
   tag_t                     retry_tag;
   logic                     retry_still_left;
@@ -307,7 +302,6 @@ module lrc_tag_table
       .rel_retried     (retried[rel_np_index]),
       .rel_discard     (rel_discard),
       .rel_life        (life[rel_tag]),
-      .rel_check_lower (!rel_np && !rel_second && rel_hdr.cpl_status == CPL_SC),
       .rel_hdr         (rel_hdr),
       .cancel          (cancel_ok),
       .cancel_tag      (cancel_tag),
@@ -317,7 +311,6 @@ module lrc_tag_table
       .record_length   (record_length),
       .record_dropped  (record_dropped),
       .returned_dw     (release_returned_dw),
-      .dropped_dw      (dropped_dw),
       .retry_update    (retry_update),
       .retry_tag       (retry_tag),
       .retry_left      (retry_still_left),
@@ -430,9 +423,9 @@ module lrc_tag_table
     if (record_pop) begin
       returned_dw = returned_dw + RING_PTR_BITS'(record_pop_length);
     end
-    reserved_add = dropped_dw;
+    reserved_add = '0;
     if (rd_take_valid && !rd_take_phantom) begin
-      reserved_add = reserved_add + RING_PTR_BITS'(rd_take_info.length);
+      reserved_add = RING_PTR_BITS'(rd_take_info.length);
     end
 
     // Dropped copies were never reserved. Their record still returns its
@@ -458,8 +451,8 @@ module lrc_tag_table
       np_write         <= '0;
       retry_left       <= '0;
       retried          <= '0;
-      for (int n = 0; n < NP_TAGS; n++) begin
-        np_first_dw[n] <= '0;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        lower[t] <= '0;
       end
       expired          <= '0;
       to_free          <= '1;
@@ -493,12 +486,12 @@ module lrc_tag_table
         sent[take_tag]      <= 1'b0;
         life[take_tag]      <= !life[take_tag];
         crosses[take_tag]   <= take_fields.crosses;
+        lower[take_tag]     <= info.lower_address;
         to_free[take_tag]   <= 1'b0;
         if (take_tag >= tag_t'(NP_BASE)) begin
           np_write[np_index(take_tag)]   <= info.kind == KIND_NP_WRITE;
           retry_left[np_index(take_tag)] <= info.is_config && settings.crs_retry_count != '0;
           retried[np_index(take_tag)]    <= 1'b0;
-          np_first_dw[np_index(take_tag)] <= info.lower_address[6:2];
         end
       end
       if (collect) begin

@@ -35,7 +35,6 @@ module lrc_tag_table_release
     input  logic                              rel_retried,      // the tag was re-issued before
     input  logic                              rel_discard,
     input  logic                              rel_life,
-    input  logic                              rel_check_lower,  // first piece of a memory read
     input  tlp_hdr_t                          rel_hdr,
     // cancel of an expired tag
     input  logic                              cancel,
@@ -48,7 +47,6 @@ module lrc_tag_table_release
     output logic                              record_dropped,
     // ring accounting
     output logic         [ RING_PTR_BITS-1:0] returned_dw,
-    output logic         [ RING_PTR_BITS-1:0] dropped_dw,
     // CRS retries
     output logic                              retry_update,
     output logic         [TAG_INDEX_BITS-1:0] retry_tag,
@@ -73,10 +71,6 @@ module lrc_tag_table_release
     logic [2:0] status;
   } progress_t;
 
-  typedef struct packed {
-    logic [6:0] lower;
-    logic [5:0] length;
-  } shape_t;
 
   typedef struct packed {
     logic       take;
@@ -93,8 +87,6 @@ module lrc_tag_table_release
     logic       retried;
     logic       discard;
     logic       life;
-    logic       check_lower;
-    logic [6:0] lower;
   } staged_t;
 
   // Non-posted tags are the last NP_TAGS, so their low bits number them.
@@ -131,9 +123,7 @@ module lrc_tag_table_release
           crs_retry: rel_crs_retry,
           retried: rel_retried,
           discard: rel_discard,
-          life: rel_life,
-          check_lower: rel_check_lower,
-          lower: rel_hdr.lower_address
+          life: rel_life
       };
       cancel_q <= cancel;
     end
@@ -149,8 +139,7 @@ module lrc_tag_table_release
   // Every copy is read in the release or cancel cycle and answers in this
   // stage. A row written here in the cycle it is read again comes through
   // the progress bypass.
-  shape_t      take_shape;
-  shape_t      release_shape;
+  logic [5:0]  release_length;
   logic [5:0]  cancel_length;
   progress_t   progress_read;
   progress_t   progress_new;
@@ -159,20 +148,18 @@ module lrc_tag_table_release
   logic [7:0]  retries_new;
   logic [2:0]  status_read;
 
-  assign take_shape = '{lower: take_fields.lower, length: take_fields.length};
-
   lrc_regfile #(
-      .WIDTH($bits(shape_t)),
+      .WIDTH(6),
       .DEPTH(NUM_TAGS)
-  ) u_release_shape (
+  ) u_release_length (
       .clk       (clk),
       .rst_n     (rst_n),
       .write     (take),
       .write_addr(take_tag),
-      .write_data(take_shape),
+      .write_data(take_fields.length),
       .read      (rel_take),
       .read_addr (rel_tag),
-      .read_data (release_shape)
+      .read_data (release_length)
   );
 
   lrc_regfile #(
@@ -234,17 +221,11 @@ module lrc_tag_table_release
   // ===========================================================================
   // UPDATE
   // ===========================================================================
-  // An old copy of a first piece, looked up against an earlier life of the
-  // tag, can pass the release cycle, which sees only flags. Its lower address
-  // is checked here: the data is dropped and the tag is answered SLVERR.
-  logic      late_drop;
   logic      bypass_valid;
   progress_t bypass;
   progress_t progress_old;
   logic [5:0] added;
   logic [6:0] reach;
-
-  assign late_drop = staged.accept && staged.check_lower && staged.lower != release_shape.lower;
 
   always_comb begin
     if (staged.first) begin
@@ -254,10 +235,10 @@ module lrc_tag_table_release
     end else begin
       progress_old = progress_read;
     end
-    added = (staged.data && !late_drop) ? staged.length : 6'd0;
+    added = staged.data ? staged.length : 6'd0;
     reach = 7'(progress_old.arrived) + 7'(added);
     progress_new.arrived = progress_old.arrived + added;
-    progress_new.status = late_drop ? CPL_CA : staged.bad ? staged.status : progress_old.status;
+    progress_new.status = staged.bad ? staged.status : progress_old.status;
   end
 
   assign progress_write = staged.accept && !staged.crs_retry;
@@ -273,24 +254,22 @@ module lrc_tag_table_release
   end
 
   // DWs reserved but never to arrive return when the tag completes, or at
-  // the cancel of a tag that was never sent. Dropped data returns through
-  // its record, so it is added to the reservation here.
+  // the cancel of a tag that was never sent.
   always_comb begin
     returned_dw = '0;
-    if (staged.accept && staged.completes && 7'(release_shape.length) > reach) begin
-      returned_dw = RING_PTR_BITS'(7'(release_shape.length) - reach);
+    if (staged.accept && staged.completes && 7'(release_length) > reach) begin
+      returned_dw = RING_PTR_BITS'(7'(release_length) - reach);
     end
     if (cancel_q) begin
       returned_dw = returned_dw + RING_PTR_BITS'(cancel_length);
     end
-    dropped_dw = (late_drop && staged.data) ? RING_PTR_BITS'(staged.length) : '0;
   end
 
   assign record_push    = staged.take && staged.data && !staged.crs_retry;
   assign record_tag     = staged.tag;
   assign record_life    = staged.life;
   assign record_length  = staged.length;
-  assign record_dropped = staged.discard || staged.unfit || late_drop;
+  assign record_dropped = staged.discard || staged.unfit;
 
   // CRS retries of the non-posted tags
   assign retry_update = staged.accept && staged.crs_retry;
@@ -346,7 +325,7 @@ module lrc_tag_table_release
   // copy that does not fit.
   logic report;
 
-  assign report = staged.unfit || (staged.accept && staged.discard) || late_drop;
+  assign report = staged.unfit || (staged.accept && staged.discard);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,10 +352,10 @@ module lrc_tag_table_release
   );
 
   // Decided from flags in the release cycle, the end of a tag agrees with
-  // its lengths for every release that is not dropped late.
+  // its lengths.
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      staged.accept && !staged.crs_retry && !late_drop && staged.data |->
-      staged.completes == (reach >= 7'(release_shape.length)));
+      staged.accept && !staged.crs_retry && staged.data |->
+      staged.completes == (reach >= 7'(release_length)));
 
   // a re-issued tag is not released again before it is sent again
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
