@@ -20,12 +20,20 @@ Flow
 - Yosys reads the sources with the slang frontend and maps them to the RVT
   cells of the SS corner. The SRAM macros of the platform are black boxes.
 - ABC runs the flow's speed script with the clock period as its delay target.
+- ``lrc_tag_tracker`` is synthesized with its hierarchy kept
+  (``SYNTH_HIERARCHICAL``, set for that unit alone in ``syn/config.mk``).
+  Submodules above the platform's minimum size (1,000 NAND2 equivalents)
+  keep their boundaries and ABC maps each of them on its own. Paths through
+  the boundaries are timed as in a flat netlist but not optimized across
+  them.
 - ``syn/blackbox_units.tcl`` turns the units into black boxes for the glue run.
   It is loaded through the flow's canonicalize hook.
 - ``syn/timing.tcl`` reads the SS libraries and the netlists, applies the SDC
   and reports worst and total negative slack, the number of failing
   endpoints, and the worst paths. It lists one path per pair of start and end
-  signals.
+  signals. For a netlist with kept hierarchy, ``timing.log`` also lists the
+  worst register-to-register paths that end in each top-level submodule
+  (lines starting ``lrc_module``).
 - The clock is ideal and there is no wire load, so the figures leave out wire
   delay and clock skew. Recovery and removal checks are off, because the reset
   nets are not buffered before placement. Only data pins are timed. For the

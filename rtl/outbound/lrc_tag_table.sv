@@ -325,6 +325,7 @@ module lrc_tag_table
   // ===========================================================================
   logic       record_pop;
   logic [5:0] record_pop_length;
+  ring_ptr_t  free_ptr;
 
   lrc_tag_table_records #(
       .CFG(CFG)
@@ -342,8 +343,14 @@ module lrc_tag_table
       .life        (life),
       .pop         (record_pop),
       .pop_length  (record_pop_length),
-      .free_ptr    (cpl_ring_free_ptr)
+      .free_ptr    (free_ptr)
   );
+
+  // Drain reaches the table a cycle after lrc_rx_tl, which clears its copy of
+  // the free pointer in the link reset cycle and loads it again in the next.
+  // The pointer leaves as zero while the reset is applied here, so that both
+  // ends of the ring restart together.
+  assign cpl_ring_free_ptr = flush ? '0 : free_ptr;
 
   // ===========================================================================
   // FINISH EVENTS
