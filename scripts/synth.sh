@@ -94,8 +94,15 @@ synthesize() {
   [ "$status" = synthesized ] || return 0
 
   local stat="$dir/reports/asap7/$design/base/synth_stat.txt"
-  awk '$3 == "cells" { print "cells", $1; exit }' "$stat" >>"$dir/result.txt"
-  awk '/^ *Chip area for module/ { printf "area %.1f\n", $NF; exit }' "$stat" >>"$dir/result.txt"
+  # A netlist with kept hierarchy is counted from its hierarchy summary
+  if grep -q '^=== design hierarchy ===' "$stat"; then
+    awk -v top="$design" '/^=== design hierarchy ===/ { seen = 1 }
+      seen && $3 == top { print "cells", $1; exit }' "$stat" >>"$dir/result.txt"
+    awk '/^ *Chip area for top module/ { printf "area %.1f\n", $NF; exit }' "$stat" >>"$dir/result.txt"
+  else
+    awk '$3 == "cells" { print "cells", $1; exit }' "$stat" >>"$dir/result.txt"
+    awk '/^ *Chip area for module/ { printf "area %.1f\n", $NF; exit }' "$stat" >>"$dir/result.txt"
+  fi
   if [ "$design" != lrc_top ]; then
     timing "$design" "$(netlist "$design")"
   fi

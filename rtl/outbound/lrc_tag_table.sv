@@ -556,7 +556,7 @@ module lrc_tag_table
       end
 
       quarantine_count <= quarantine_count + (TAG_INDEX_BITS + 1)'($countones(
-          quarantine_now
+          slot_quarantine
       )) + (TAG_INDEX_BITS + 1)'(np_sent_valid && expired[sent_tag] && !free_now[sent_tag]) -
           (TAG_INDEX_BITS + 1)'(rel_accept && quarantined[rel_tag] && rel_completes);
       reserved_dw <= reserved_dw + reserved_add - returned_q;
@@ -704,6 +704,14 @@ module lrc_tag_table
   // memory reads hold the read tags, I/O and configuration requests the others
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       take |-> (info.kind == KIND_MEM_READ) == (take_tag < tag_t'(NP_BASE)));
+
+  // The quarantine count adds the slots, not the tags: two slots never
+  // quarantine one tag.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      slot_quarantine[1] && slot_quarantine[3] |-> end_tag[1] != end_tag[3]);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !slot_quarantine[0] && !slot_quarantine[2]);
 
   // a dropped copy never ends a tag or a quarantine
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rel_unfit |-> !slot_free[4]);
