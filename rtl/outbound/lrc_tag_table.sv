@@ -234,19 +234,48 @@ module lrc_tag_table
   assign rel_data = rel_hdr.cpl_status == CPL_SC && hdr_has_data(
       rel_hdr.fmt_type
   ) && !(rel_np && np_write[rel_np_index]);
-  // A second copy of a piece passes lookup while the first is not yet
-  // released. It is caught here against the released progress and dropped.
-  assign rel_fits = allocated[rel_tag] && sent[rel_tag] && !complete[rel_tag] &&
-                    (rel_hdr.cpl_status != CPL_SC || rel_np ||
-                     (rel_second ? rel_hdr.lower_address == 7'h40
-                                 : rel_hdr.lower_address == lower[rel_tag]));
-  assign rel_accept = rel_take && rel_fits;
-  assign rel_unfit = rel_take && !rel_fits;
-  assign rel_crs_retry = rel_fits && rel_hdr.cpl_status == CPL_CRS && rel_np &&
-                         retry_left[rel_np_index] && !quarantined[rel_tag] && !drain.drain;
   assign rel_whole = rel_length > 6'd16 - {2'b00, rel_hdr.lower_address[5:2]};
-  assign rel_completes = !rel_crs_retry &&
-                         (!rel_data || rel_np || rel_second || !crosses[rel_tag] || rel_whole);
+
+  // The decisions are formed for every tag from the header and then picked
+  // by the release tag, so that the lower address comparison runs beside
+  // the tag decode. The flags are updated from the per-tag terms, which
+  // leaves complete_valid with a small load.
+  logic [NUM_TAGS-1:0] rel_hit;
+  logic [NUM_TAGS-1:0] fits_each;
+  logic [NUM_TAGS-1:0] retry_each;
+  logic [NUM_TAGS-1:0] done_each;  // fits and ends the tag
+
+  always_comb begin
+    logic bad;
+    logic boundary;
+    logic mem_data;
+    logic crs;
+    bad      = rel_hdr.cpl_status != CPL_SC;
+    boundary = rel_hdr.lower_address == 7'h40;
+    mem_data = !bad && hdr_has_data(rel_hdr.fmt_type);
+    crs      = rel_hdr.cpl_status == CPL_CRS && !drain.drain;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      rel_hit[t] = rel_take && rel_tag == tag_t'(t);
+      if (t >= int'(NP_BASE)) begin
+        fits_each[t]  = allocated[t] && sent[t] && !complete[t];
+        retry_each[t] = crs && retry_left[t-int'(NP_BASE)] && !quarantined[t];
+        done_each[t]  = fits_each[t] && !retry_each[t];
+      end else begin
+        // A second copy of a piece passes lookup while the first is not
+        // yet released. It is caught here against the released progress.
+        fits_each[t] = allocated[t] && sent[t] && !complete[t] &&
+                       (bad || (released[t] ? boundary : rel_hdr.lower_address == lower[t]));
+        retry_each[t] = 1'b0;
+        done_each[t] = fits_each[t] && (!mem_data || released[t] || !crosses[t] || rel_whole);
+      end
+    end
+  end
+
+  assign rel_fits      = fits_each[rel_tag];
+  assign rel_accept    = rel_take && rel_fits;
+  assign rel_unfit     = rel_take && !rel_fits;
+  assign rel_crs_retry = rel_fits && retry_each[rel_tag];
+  assign rel_completes = done_each[rel_tag];
   assign rel_bad = rel_hdr.cpl_status != CPL_SC || rel_hdr.ep;
   assign rel_status = rel_hdr.ep ? CPL_CA : rel_hdr.cpl_status;
   assign rel_base = 13'(cpl_release.ring_pos) - (rel_second ? 13'd16 : 13'(lower[rel_tag][6:2]));
@@ -511,20 +540,24 @@ module lrc_tag_table
       end
 
       // release
-      if (rel_accept) begin
-        if (rel_crs_retry) begin
-          sent[rel_tag] <= 1'b0;
-          reissue_held  <= 1'b1;
-          reissue_tag   <= rel_tag;
-        end else begin
-          released[rel_tag] <= 1'b1;
-          if (rel_second) begin
-            split[rel_tag] <= 1'b1;
-          end
-          if (rel_completes) begin
-            complete[rel_tag] <= 1'b1;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (rel_hit[t] && fits_each[t]) begin
+          if (retry_each[t]) begin
+            sent[t] <= 1'b0;
+          end else begin
+            released[t] <= 1'b1;
+            if (released[t]) begin
+              split[t] <= 1'b1;
+            end
+            if (done_each[t]) begin
+              complete[t] <= 1'b1;
+            end
           end
         end
+      end
+      if (rel_accept && rel_crs_retry) begin
+        reissue_held <= 1'b1;
+        reissue_tag  <= rel_tag;
       end
       if (reissue_held && reissue_ready) begin
         reissue_held <= 1'b0;
