@@ -164,14 +164,14 @@ under load. Slack is in picoseconds.
      - 36
      - ports only
    * - ``lrc_tag_tracker``
-     - —
-     - —
-     - —
-     - —
-     - —
-     - —
-     - —
-     - not finished
+     - 289,478
+     - 43,843.6
+     - -1,716.2
+     - -5,283,213.8
+     - 14,978
+     - -577.4
+     - 28
+     - missed
    * - ``lrc_axi_out``
      - 77,032
      - 10,191.1
@@ -227,11 +227,26 @@ under load. Slack is in picoseconds.
      - 1
      - ports only
 
-The ``lrc_tag_tracker`` run had not finished when these notes were written:
-coarse synthesis took about 11 minutes and ABC had run for more than 50
-minutes on the speed script. An earlier run of the tracker after its storage
-rework, on a more heavily loaded machine, was stopped after 98 minutes in ABC.
-The tracker therefore has no figure (known issue KI-29).
+The ``lrc_tag_tracker`` row comes from a later run of that unit alone
+(``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``) on the sources with the
+reworked tag table, so it is not from the same version as the other rows.
+With its hierarchy kept the run takes about half an hour: coarse synthesis
+about 4 minutes, then ABC submodule by submodule, longest on
+``lrc_tag_order`` and ``lrc_tag_table``. Flat runs had not finished ABC in
+50 and 98 minutes.
+
+The tracker misses the clock on register-to-register paths (known issue
+KI-29). Every one of its worst paths is the same loop. It starts at the
+release in the tag table (``cpl_release`` or the tag flags that its tag
+selects) and passes through ``complete_valid`` into the answer planner of
+``lrc_tag_read``. The planner picks the tag it queries and its timeout in the
+same cycle, and the path ends back in the table, at the 256-to-1 selections
+on ``r_query_tag`` or at the finish slots. The table's part was shortened
+twice. The quarantine count now adds the two timeout slots instead of a
+population count over 256 tags, which took the worst register path from
+-1,040.8 ps to the -577.4 ps in the table. The release decisions are now
+formed per tag and picked by the release tag. What remains runs through the
+planner.
 
 
 The worst path of every unit and its worst register-to-register path are
@@ -288,6 +303,16 @@ with bit indices dropped.
      - 27
      - ``write_rollback``
      - ``u_posted_ring.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/ce_in``
+   * - ``lrc_tag_tracker``
+     - -1,716.2
+     - 38
+     - ``cpl_release``
+     - ``write_stalled``
+   * - ``lrc_tag_tracker`` (register)
+     - -577.4
+     - 56
+     - ``u_table.released``
+     - ``u_table.u_release.query_released``
    * - ``lrc_axi_out``
      - -1,271.0
      - 44
@@ -382,11 +407,13 @@ what they are now:
      - -339.0 ps, 46 levels
      - -359.3 ps, 44 levels
      - Not changed (known issue KI-1)
-   * - ``lrc_tag_tracker``
-     - no figure
-     - see above
-     - Request fields, ring bases, completion records and read tickets in
-       register files
+   * - ``lrc_tag_tracker`` release through the answer planner back into the
+       tag table
+     - no figure (run not finished)
+     - -577.4 ps, 56 levels
+     - Hierarchy kept in synthesis, multi-bit tag fields in register files
+       with the arrived DWs and status updated a cycle after the release,
+       quarantine count from the timeout slots. Still missed (KI-29)
 
 ``lrc_rx_tl`` maps to 257,629 cells, down from 270,760. Its ten largest
 contributors, counted in generic gates before ABC with the hierarchy kept,
@@ -403,8 +430,8 @@ one for the error log. Both could be shared, which was not done.
 Paths at unit ports
 -------------------
 
-Every unit except ``lrc_axi_out`` meets the clock on its register-to-register
-paths. The other failures in the table start or end at a unit port, where the
+Every unit except ``lrc_axi_out`` and ``lrc_tag_tracker`` meets the clock
+on its register-to-register paths. The other failures in the table start or end at a unit port, where the
 SDC leaves half a cycle on each side. Most of them run from ``drain`` to the
 ready outputs (``lrc_tx_tl``, ``lrc_axi_in``, ``lrc_dl_tx``), from
 ``rx_valid`` to ``cpl_lookup`` in ``lrc_rx_tl`` (22 levels), and from
@@ -415,7 +442,8 @@ Full design
 -----------
 
 The full design is timed only when every unit has a netlist from the same
-sources, and the tag tracker has none yet, so there is no full-design row.
+sources. The tag tracker netlist comes from newer sources than the others,
+so there is no full-design row.
 
 
 Not run

@@ -249,8 +249,8 @@ the tag unless its length stops at the boundary, and a second piece always
 ends it. Kind comes from the tag number (read tags serve memory reads only)
 and the write flag of the non-posted tags.
 
-In the next cycle the release shape, the progress and the retry count of the
-tag arrive from the register files. The arrived DWs and the status are
+In the next cycle the length, the progress and the retry count of the tag
+arrive from the register files. The arrived DWs and the status are
 updated and written back, the DWs that will never arrive are returned, the
 arrival record is written and an unexpected completion is reported. A
 release of the same tag in the cycle of the write-back reads the old row, so
@@ -258,8 +258,8 @@ the new one reaches it through a bypass register. Before the first release
 of a tag its progress is taken as zero and SC, so nothing is written at the
 take.
 
-Table of a completion through the tracker, for a one-tag read that waits in
-the planner:
+A completion of a one-tag read that waits in the planner passes the tracker
+as follows.
 
 .. list-table::
    :header-rows: 1
@@ -530,7 +530,9 @@ records, the reservation and the free pointer.
 
 The tracker registers ``drain`` at its input, so a drain or a link reset
 acts one cycle after lrc_err raises it, and no path runs from the port into
-the unit.
+the unit. ``cpl_ring_free_ptr`` is driven as zero while the table applies the
+link reset, because lrc_rx_tl restarts its ring a cycle earlier and reloads
+its copy of the pointer in that cycle.
 
 Pipeline and latency
 --------------------
