@@ -165,7 +165,10 @@ with one add. The release of data must follow the previous one in the ring
 (this is asserted). A CRS completion of a configuration request whose tag has
 been retried fewer than ``crs_retry_count`` times is not recorded. The tag goes
 back to not sent and lrc_axi_out sends the stored request again with the same
-tag. After the last retry the CRS ends the tag like UR.
+tag. After the last retry the CRS ends the tag like UR. Whether a retry is
+left is worked out at the take and after each retry, from
+``crs_retry_count`` as it is then, so a new count reaches a waiting request
+at its next retry.
 
 Order lists
 -----------
