@@ -164,13 +164,13 @@ under load. Slack is in picoseconds.
      - 36
      - ports only
    * - ``lrc_tag_tracker``
-     - 289,478
-     - 43,843.6
-     - -1,716.2
-     - -5,283,213.8
-     - 14,978
-     - -577.4
-     - 28
+     - 291,631
+     - 44,115.8
+     - -1,387.1
+     - -5,532,223.5
+     - 14,631
+     - -337.1
+     - 17
      - missed
    * - ``lrc_axi_out``
      - 77,032
@@ -230,23 +230,45 @@ under load. Slack is in picoseconds.
 The ``lrc_tag_tracker`` row comes from a later run of that unit alone
 (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``) on the sources with the
 reworked tag table, so it is not from the same version as the other rows.
-With its hierarchy kept the run takes about half an hour: coarse synthesis
-about 4 minutes, then ABC submodule by submodule, longest on
-``lrc_tag_order`` and ``lrc_tag_table``. Flat runs had not finished ABC in
-50 and 98 minutes.
+With its hierarchy kept the run took 17 to 33 minutes in three runs on a
+shared machine: coarse synthesis about 4 minutes, then ABC submodule by
+submodule, longest on ``lrc_tag_order`` and ``lrc_tag_table``. Flat runs had
+not finished ABC in 50 and 98 minutes.
 
 The tracker misses the clock on register-to-register paths (known issue
-KI-29). Every one of its worst paths is the same loop. It starts at the
-release in the tag table (``cpl_release`` or the tag flags that its tag
-selects) and passes through ``complete_valid`` into the answer planner of
-``lrc_tag_read``. The planner picks the tag it queries and its timeout in the
-same cycle, and the path ends back in the table, at the 256-to-1 selections
-on ``r_query_tag`` or at the finish slots. The table's part was shortened
-twice. The quarantine count now adds the two timeout slots instead of a
-population count over 256 tags, which took the worst register path from
--1,040.8 ps to the -577.4 ps in the table. The release decisions are now
-formed per tag and picked by the release tag. What remains runs through the
-planner.
+KI-29). Its worst paths end at the 256-to-1 selections of the tag table on
+``r_query_tag`` (``complete_q``, ``split_q``, the released flag, the status
+and ring base register files). The answer planner of ``lrc_tag_read`` forms
+that tag in the same cycle, from its own request slot (-337.1 ps, 49 levels)
+or from the release through ``complete_valid``. The table's part of these
+paths was shortened in two runs of ``LRC_SYNTH_ONLY=lrc_tag_tracker make
+synth``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Register WNS (ps)
+     - Worst register path
+   * - reworked table
+     - -1,040.8
+     - release through the planner's timeout port into the quarantine count
+       (59 levels), which added a population count over 256 tags
+   * - quarantine count from the two timeout slots
+     - -577.4
+     - release through the planner into the released flag of the queried tag
+       (56 levels)
+   * - release decisions formed per tag and picked by the release tag
+     - -337.1
+     - planner request slot through the queried tag into the released flag
+       (49 levels)
+
+Paths that start and end inside the answer engine, where the paths of known
+issue KI-45 lie, meet the clock in the last run. The worst ones that end in
+``lrc_tag_read`` or ``lrc_tag_order`` are listed per submodule in
+``timing.log``. They start at ``u_read.req_slot`` and end at the ticket
+bypass (+121.5 ps, 38 levels), the queried tag (+132.4 ps), the bypass valid
+flag (+133.5 ps) and the ticket register file read (+164.2 ps).
 
 
 The worst path of every unit and its worst register-to-register path are
@@ -304,14 +326,14 @@ with bit indices dropped.
      - ``write_rollback``
      - ``u_posted_ring.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/ce_in``
    * - ``lrc_tag_tracker``
-     - -1,716.2
-     - 38
+     - -1,387.1
+     - 34
      - ``cpl_release``
      - ``write_stalled``
    * - ``lrc_tag_tracker`` (register)
-     - -577.4
-     - 56
-     - ``u_table.released``
+     - -337.1
+     - 49
+     - ``u_read.req_slot``
      - ``u_table.u_release.query_released``
    * - ``lrc_axi_out``
      - -1,271.0
@@ -407,13 +429,13 @@ what they are now:
      - -339.0 ps, 46 levels
      - -359.3 ps, 44 levels
      - Not changed (known issue KI-1)
-   * - ``lrc_tag_tracker`` release through the answer planner back into the
-       tag table
+   * - ``lrc_tag_tracker`` answer planner and release into the tag table
      - no figure (run not finished)
-     - -577.4 ps, 56 levels
+     - -337.1 ps, 49 levels
      - Hierarchy kept in synthesis, multi-bit tag fields in register files
        with the arrived DWs and status updated a cycle after the release,
-       quarantine count from the timeout slots. Still missed (KI-29)
+       quarantine count from the timeout slots, release decisions per tag.
+       Still missed (KI-29)
 
 ``lrc_rx_tl`` maps to 257,629 cells, down from 270,760. Its ten largest
 contributors, counted in generic gates before ABC with the hierarchy kept,
