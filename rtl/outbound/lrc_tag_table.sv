@@ -196,8 +196,8 @@ module lrc_tag_table
   // ===========================================================================
   // RELEASE
   // ===========================================================================
-  // The release cycle decides from flags alone, so that the tag completes in
-  // this cycle. A memory read is whole or cut once at the 64-byte boundary,
+  // The release cycle decides from the flags and the lower address, so that
+  // the tag completes in this cycle. A memory read is whole or cut once at the 64-byte boundary,
   // so a first piece ends the tag unless it stops at the boundary, and a
   // second piece always ends it. The lookup checked the lengths.
   // verilator lint_off UNUSEDSIGNAL
