@@ -20,12 +20,20 @@ Flow
 - Yosys reads the sources with the slang frontend and maps them to the RVT
   cells of the SS corner. The SRAM macros of the platform are black boxes.
 - ABC runs the flow's speed script with the clock period as its delay target.
+- ``lrc_tag_tracker`` is synthesized with its hierarchy kept
+  (``SYNTH_HIERARCHICAL``, set for that unit alone in ``syn/config.mk``).
+  Submodules above the platform's minimum size (1,000 NAND2 equivalents)
+  keep their boundaries and ABC maps each of them on its own. Paths through
+  the boundaries are timed as in a flat netlist but not optimized across
+  them.
 - ``syn/blackbox_units.tcl`` turns the units into black boxes for the glue run.
   It is loaded through the flow's canonicalize hook.
 - ``syn/timing.tcl`` reads the SS libraries and the netlists, applies the SDC
   and reports worst and total negative slack, the number of failing
   endpoints, and the worst paths. It lists one path per pair of start and end
-  signals.
+  signals. For a netlist with kept hierarchy, ``timing.log`` also lists the
+  worst register-to-register paths that end in each top-level submodule
+  (lines starting ``lrc_module``).
 - The clock is ideal and there is no wire load, so the figures leave out wire
   delay and clock skew. Recovery and removal checks are off, because the reset
   nets are not buffered before placement. Only data pins are timed. For the
@@ -282,14 +290,14 @@ figures of the previous round, from earlier sources and the earlier SDC.
      - 43
      - met
    * - ``lrc_tag_tracker``
-     - —
-     - —
-     - —
-     - —
-     - —
-     - —
-     - —
-     - not finished
+     - 291,631
+     - 44,115.8
+     - -1,387.1
+     - -5,532,223.5
+     - 14,631
+     - -337.1
+     - 17
+     - missed
    * - ``lrc_axi_out``
      - 77,032
      - 10,191.1
@@ -353,11 +361,48 @@ time at which ``lrc_axi_out`` drives ``p_tlp``, which its own run has to
 give. ``lrc_order`` misses only on the arrival paths described below, and
 meets the clock by 14.8 ps without them.
 
-The ``lrc_tag_tracker`` run had not finished when these notes were written:
-coarse synthesis took about 11 minutes and ABC had run for more than 50
-minutes on the speed script. An earlier run of the tracker after its storage
-rework, on a more heavily loaded machine, was stopped after 98 minutes in ABC.
-The tracker therefore has no figure (known issue KI-29).
+The ``lrc_tag_tracker`` row comes from a later run of that unit alone
+(``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``) on the sources with the
+reworked tag table, so it is not from the same version as the other rows.
+With its hierarchy kept the run took 17 to 33 minutes in three runs on a
+shared machine: coarse synthesis about 4 minutes, then ABC submodule by
+submodule, longest on ``lrc_tag_order`` and ``lrc_tag_table``. Flat runs had
+not finished ABC in 50 and 98 minutes.
+
+The tracker misses the clock on register-to-register paths (known issue
+KI-29). Its worst paths end at the 256-to-1 selections of the tag table on
+``r_query_tag`` (``complete_q``, ``split_q``, the released flag, the status
+and ring base register files). The answer planner of ``lrc_tag_read`` forms
+that tag in the same cycle, from its own request slot (-337.1 ps, 49 levels)
+or from the release through ``complete_valid``. The table's part of these
+paths was shortened in two runs of ``LRC_SYNTH_ONLY=lrc_tag_tracker make
+synth``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Register WNS (ps)
+     - Worst register path
+   * - reworked table
+     - -1,040.8
+     - release through the planner's timeout port into the quarantine count
+       (59 levels), which added a population count over 256 tags
+   * - quarantine count from the two timeout slots
+     - -577.4
+     - release through the planner into the released flag of the queried tag
+       (56 levels)
+   * - release decisions formed per tag and picked by the release tag
+     - -337.1
+     - planner request slot through the queried tag into the released flag
+       (49 levels)
+
+Paths that start and end inside the answer engine, where the paths of known
+issue KI-45 lie, meet the clock in the last run. The worst ones that end in
+``lrc_tag_read`` or ``lrc_tag_order`` are listed per submodule in
+``timing.log``. They start at ``u_read.req_slot`` and end at the ticket
+bypass (+121.5 ps, 38 levels), the queried tag (+132.4 ps), the bypass valid
+flag (+133.5 ps) and the ticket register file read (+164.2 ps).
 
 
 The worst path of every unit and its worst register-to-register path are
@@ -415,6 +460,16 @@ with bit indices dropped.
      - 28
      - ``write_rollback``
      - ``u_cpl_ring.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/addr_in``
+   * - ``lrc_tag_tracker``
+     - -1,387.1
+     - 34
+     - ``cpl_release``
+     - ``write_stalled``
+   * - ``lrc_tag_tracker`` (register)
+     - -337.1
+     - 49
+     - ``u_read.req_slot``
+     - ``u_table.u_release.query_released``
    * - ``lrc_axi_out``
      - -1,271.0
      - 44
@@ -509,11 +564,13 @@ what they are now:
      - -339.0 ps, 46 levels
      - -359.3 ps, 44 levels
      - Not changed (known issue KI-1)
-   * - ``lrc_tag_tracker``
-     - no figure
-     - see above
-     - Request fields, ring bases, completion records and read tickets in
-       register files
+   * - ``lrc_tag_tracker`` answer planner and release into the tag table
+     - no figure (run not finished)
+     - -337.1 ps, 49 levels
+     - Hierarchy kept in synthesis, multi-bit tag fields in register files
+       with the arrived DWs and status updated a cycle after the release,
+       quarantine count from the timeout slots, release decisions per tag.
+       Still missed (KI-29)
 
 ``lrc_rx_tl`` maps to 257,629 cells, down from 270,760. Its ten largest
 contributors, counted in generic gates before ABC with the hierarchy kept,
@@ -567,7 +624,8 @@ Full design
 -----------
 
 The full design is timed only when every unit has a netlist from the same
-sources, and the tag tracker has none yet, so there is no full-design row.
+sources. The tag tracker netlist comes from newer sources than the others,
+so there is no full-design row.
 
 
 Not run

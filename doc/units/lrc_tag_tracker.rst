@@ -11,7 +11,11 @@ quarantine of timed-out tags and the drain are handled here.
 Source files are listed in ``rtl/outbound/outbound.f``:
 
 - ``lrc_tag_tracker.sv``: time base, deadline offset, AXI response and status.
-- ``lrc_tag_table.sv``: tag pools, completion checks, releases, quarantine, ring accounting.
+- ``lrc_tag_table.sv``: tag flags, takes, release cycle, finish events, quarantine, queries of the read engine.
+- ``lrc_tag_table_free.sv``: free read tag collection.
+- ``lrc_tag_table_lookup.sv``: completion lookups.
+- ``lrc_tag_table_release.sv``: second release stage, progress, CRS retries, error report.
+- ``lrc_tag_table_records.sv``: arrival records and free pointer.
 - ``lrc_tag_order.sv``: read ticket slots, tag lists, oldest-ready pick, expiry reports and the tag walk, first-beat ring lines.
 - ``lrc_tag_read.sv``: read answer engine, joins the slots, the planner and the output, shares the timeout port.
 - ``lrc_tag_read_plan.sv``: beat planner, tag decisions, ring reads, direct load from a release.
@@ -39,7 +43,7 @@ The ports shared with lrc_axi_out are listed in its own table.
      - ``requester_id``, ``ten_bit_tag_enable``, ``cpl_timeout_cycles`` (a zero is taken as 26,650,000, 50 ms), ``crs_retry_count`` (zero sends no re-issue)
    * - ``drain``
      - in
-     - ``drain`` answers everything with SLVERR; ``link_reset`` returns tags, quarantine and ring accounting to reset values
+     - ``drain`` answers everything with SLVERR; ``link_reset`` returns tags, quarantine and ring accounting to reset values. Both are registered at the input and act one cycle later
    * - ``s_axi_req``, ``s_axi_resp``
      - in/out
      - reads BREADY and RREADY, drives B and R; the other response fields are zero
@@ -72,7 +76,7 @@ The ports shared with lrc_axi_out are listed in its own table.
      - tags held after a timeout until their completion arrives (9 bits)
    * - ``err``
      - out
-     - ``ERR_CPL_TIMEOUT`` once per timed-out request, ``ERR_UNEXPECTED_CPL`` with the header of a dropped release or of a release for a timed-out tag
+     - ``ERR_CPL_TIMEOUT`` once per timed-out request, ``ERR_UNEXPECTED_CPL`` with the header of a dropped release or of a release for a timed-out tag, two cycles after the release
    * - ``now``
      - out
      - free-running cycle count for the acceptance stamps in lrc_axi_out
@@ -163,7 +167,10 @@ with one add. The release of data must follow the previous one in the ring
 (this is asserted). A CRS completion of a configuration request whose tag has
 been retried fewer than ``crs_retry_count`` times is not recorded. The tag goes
 back to not sent and lrc_axi_out sends the stored request again with the same
-tag. After the last retry the CRS ends the tag like UR.
+tag. After the last retry the CRS ends the tag like UR. Whether a retry is
+left is worked out at the take and after each retry, from
+``crs_retry_count`` as it is then, so a new count reaches a waiting request
+at its next retry.
 
 Order lists
 -----------
@@ -191,9 +198,11 @@ leaves, so the write side can offer it in the next cycle.
 Storage
 -------
 
-We keep in flops only what is looked at for many tags in one cycle, or by a
-release or cancel in its own cycle. Everything else is read by tag number
-from register files (``lrc_regfile``) with a registered read.
+We keep in flops only one-bit tag state (the flags that are looked at for
+many tags in one cycle, and the few that the release cycle needs) and the
+lower address, which the release cycle checks. Every other multi-bit field
+is read by tag number from register files (``lrc_regfile``) with a
+registered read.
 
 .. list-table::
    :header-rows: 1
@@ -203,14 +212,32 @@ from register files (``lrc_regfile``) with a registered read.
      - kind
      - contents
    * - tag flags
-     - flops
-     - allocated, sent, complete, released, split, quarantined, expired, to be freed, life bit, status
-   * - release fields
-     - flops
-     - kind, configuration flag, lower address, length, arrived DWs, CRS retries of the eight non-posted tags
+     - flops, one bit per tag
+     - allocated, sent, complete, released, split, quarantined, expired, to be freed, life bit, crosses the 64-byte boundary
+   * - lower address
+     - flops, 7 bits per tag
+     - checked against a first piece and used for its ring base in the release cycle
+   * - non-posted tag flags
+     - flops, one bit per non-posted tag
+     - write, may be re-issued after CRS, re-issued before
    * - request fields
      - four register files, 256 by 45 bits (two ``fakeregfile_128x64`` each)
      - kind, configuration flag, lower address, byte count, length and the piece shapes worked out at the take. Three copies serve the lookups and one the read engine
+   * - release length
+     - register file, 256 by 6 bits (flops behind the wrapper)
+     - length, read by the release
+   * - cancel length
+     - register file, 256 by 6 bits (flops behind the wrapper)
+     - length, read by a cancel
+   * - progress
+     - register file, 256 by 9 bits (flops behind the wrapper)
+     - arrived DWs and status, read and written back by the release
+   * - read status
+     - register file, 256 by 3 bits (flops behind the wrapper)
+     - status, written with the progress and read by the read engine
+   * - CRS retries
+     - register file, 8 by 8 bits (flops behind the wrapper)
+     - retries of each non-posted tag
    * - ring bases
      - two register files, 256 by 13 bits (flops behind the wrapper)
      - ring position of the first and of the second piece
@@ -218,13 +245,53 @@ from register files (``lrc_regfile``) with a registered read.
      - register file, 1,024 by 16 bits (eight ``fakeregfile_128x64``)
      - tag, life bit, length and drop mark, read at the head one cycle ahead
 
+A release is handled in two stages. In the release cycle the table decides
+from the flags and the lower address whether the completion fits, ends the
+tag or is re-issued, so ``complete_valid`` and the ring base leave in that
+cycle. No length is needed, because a memory read is whole or cut once at
+the 64-byte boundary and the lookup checked the lengths. A first piece ends
+the tag unless its length stops at the boundary, and a second piece always
+ends it. Kind comes from the tag number (read tags serve memory reads only)
+and the write flag of the non-posted tags.
+
+In the next cycle the length, the progress and the retry count of the tag
+arrive from the register files. The arrived DWs and the status are
+updated and written back, the DWs that will never arrive are returned, the
+arrival record is written and an unexpected completion is reported. A
+release of the same tag in the cycle of the write-back reads the old row, so
+the new one reaches it through a bypass register. Before the first release
+of a tag its progress is taken as zero and SC, so nothing is written at the
+take.
+
+A completion of a one-tag read that waits in the planner passes the tracker
+as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - cycle
+     - step
+   * - T
+     - release, flags decide, tag completes, ring base written, planner reads the first ring line
+   * - T + 1
+     - second stage: progress read back and written, record written
+   * - T + 2
+     - ring line returns
+   * - T + 3
+     - R register, RVALID
+
 The read engine names the tag it will need in the next cycle (``r_query_tag``)
 and gets every field registered. Changes to that tag in the same cycle come
 through bypass registers, because a register file returns the old row when a
-row is read and written together. Once the first beat of a tag is planned, the
+row is read and written together. The status of a tag released in the query
+cycle is taken from the second stage. Once the first beat of a tag is planned, the
 engine holds the tag's ring fields itself and asks for the next piece's tag.
 A tag that follows a one-beat tag of the same burst therefore waits one
 cycle.
+
+The write engine needs the status of non-posted tags only. It keeps one bit
+per non-posted tag, set from the completing release.
 
 Read answers
 ------------
@@ -513,6 +580,12 @@ rest of a burst already half sent on R continues with SLVERR and all-ones.
 ``outbound_answered`` is high when both units hold no request and no response
 waits on B or R. ``link_reset`` then frees every tag, clears quarantine, the
 records, the reservation and the free pointer.
+
+The tracker registers ``drain`` at its input, so a drain or a link reset
+acts one cycle after lrc_err raises it, and no path runs from the port into
+the unit. ``cpl_ring_free_ptr`` is driven as zero while the table applies the
+link reset, because lrc_rx_tl restarts its ring a cycle earlier and reloads
+its copy of the pointer in that cycle.
 
 Pipeline and latency
 --------------------
