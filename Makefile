@@ -5,7 +5,7 @@ PYTHON := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint elab test coverage formal mutants model synth ci clean
+.PHONY: all setup lint elab test coverage formal mutants model synth pnr ci clean
 
 all: ci
 
@@ -40,6 +40,10 @@ model:
 
 synth:
 	scripts/synth.sh synth
+
+# Layout runs by hand, outside ci
+pnr:
+	scripts/pnr.sh
 
 formal:
 	scripts/formal.sh

@@ -30,5 +30,4 @@ export ADDITIONAL_LIBS    = $(foreach m,$(LRC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
 
-export CORE_UTILIZATION   = 40
-export PLACE_DENSITY      = 0.50
+include $(LRC_ROOT)/syn/layout.mk

@@ -1,0 +1,199 @@
+#!/usr/bin/env bash
+set -euo pipefail
+cd "$(dirname "$0")/.."
+: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
+
+units=(lrc_regs lrc_cfg lrc_err lrc_order lrc_dl_rx lrc_axi_in lrc_dl_tx
+  lrc_tx_tl lrc_rx_tl lrc_tag_tracker lrc_axi_out)
+limit=${LRC_PNR_TIMEOUT:-10800}
+cores=${LRC_PNR_CORES:-4}
+
+root=$(pwd)
+work="$root/build/pnr"
+mkdir -p "$work"
+
+all_sources=$(python3 scripts/filelist.py rtl/lrc.f | tr '\n' ' ')
+
+# Sources of one unit, as slang lists them (the same list as in make synth)
+sources_of() {
+  # shellcheck disable=SC2086
+  slang -q --top "$1" -DSYNTHESIS syn/lrc_macros_bb.sv $all_sources \
+    --Mmodule "$work/$1.deps" --depfile-trim >"$work/$1.deps.log" 2>&1 || {
+    echo "pnr: slang could not list the sources of $1" >&2
+    return 1
+  }
+  tr ' ' '\n' <<<"$all_sources" |
+    grep -xF -f <(sed "s|^\([^/]\)|$root/\1|" "$work/$1.deps") | tr '\n' ' '
+}
+
+# Yosys abc hangs where TERM is unset and TMPDIR is long
+export TMPDIR=/tmp
+export TERM=${TERM:-dumb}
+
+# One flow run, in the work folder of a unit or of one of its blocks
+orfs() {
+  local design=$1 home=$2 blocks=$3
+  shift 3
+  make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" \
+    WORK_HOME="$home" \
+    LRC_ROOT="$root" \
+    LRC_SOURCES="$(sources_of "$design")" \
+    LRC_UNIT="$design" \
+    LRC_BLOCKS="$blocks" \
+    LRC_BLOCK_HOME="$home/blocks" \
+    NUM_CORES="$cores" \
+    "$@"
+}
+
+# Submodules that a large unit takes as laid-out blocks (syn/layout.mk)
+blocks_of() {
+  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    LRC_ROOT="$root" LRC_UNIT="$1" LRC_SOURCES=none print-LRC_UNIT_BLOCKS |
+    sed -n 's/^LRC_UNIT_BLOCKS: *//p'
+}
+
+base() {
+  echo "$1/$2/$3/asap7/$2/base"
+}
+
+# Layout of one unit. A large unit first lays out each of its blocks and
+# writes their abstracts (LEF and a timing model per corner), then places
+# and routes its own logic with the blocks as macros.
+flow_steps() {
+  local design=$1 dir=$2 blocks=$3
+  for block in $blocks; do
+    echo "pnr: block $block"
+    orfs "$block" "$dir/blocks/$block" "" generate_abstract
+  done
+  echo "pnr: unit $design"
+  orfs "$design" "$dir" "$blocks" finish
+}
+
+layout() {
+  local design=$1
+  local dir="$work/$design"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+
+  local blocks
+  blocks=$(blocks_of "$design")
+  local start=$SECONDS
+  local code=0
+  # timeout ends the whole process group of the flow
+  timeout -k 60 "$limit" bash -c 'set -e; flow_steps "$@"' flow_steps "$design" "$dir" "$blocks" \
+    >"$dir/pnr.log" 2>&1 || code=$?
+
+  local result="$dir/result.txt"
+  echo "minutes $(((SECONDS - start + 59) / 60))" >"$result"
+  case $code in
+    0) echo "status routed" >>"$result" ;;
+    124 | 137) echo "status timed out" >>"$result" ;;
+    *) echo "status flow stopped, see $design/pnr.log" >>"$result" ;;
+  esac
+
+  # Peak memory of any flow step, blocks included
+  find "$dir" -path '*/logs/*' -name '*.log' -exec cat {} + 2>/dev/null |
+    awk '/Peak memory: [0-9]+KB/ { sub(/.*Peak memory: /, ""); sub(/KB.*/, ""); if ($0 + 0 > peak) peak = $0 + 0 }
+      END { if (peak > 0) printf "peak_gb %.1f\n", peak / 1048576 }' >>"$result"
+
+  [ $code -eq 0 ] || return 0
+  local reports
+  reports=$(base "$dir" "$design" reports)
+  if [ -f "$reports/6_lrc_layout.rpt" ]; then
+    cat "$reports/6_lrc_layout.rpt" >>"$result"
+  fi
+
+  # Router DRC count, from the route metrics and the last DRC report
+  local logs
+  logs=$(base "$dir" "$design" logs)
+  python3 - "$logs/5_2_route.json" >>"$result" <<'EOF' || true
+import json, sys
+metrics = json.load(open(sys.argv[1]))
+print("drc", int(metrics["detailedroute__route__drc_errors"]))
+EOF
+  if [ -f "$reports/5_route_drc.rpt" ]; then
+    echo "drc_listed $(grep -c 'violation type' "$reports/5_route_drc.rpt" || true)" >>"$result"
+  fi
+}
+
+field() {
+  awk -v key="$1" '$1 == key { sub(/^[^ ]+ /, ""); print; exit }' "$work/$2/result.txt" \
+    2>/dev/null || true
+}
+
+number() {
+  [[ $1 =~ ^-?[0-9]+(\.[0-9]+)?$ ]]
+}
+
+negative() {
+  awk -v value="$1" 'BEGIN { exit !(value < 0) }'
+}
+
+# UNITS
+export -f orfs sources_of flow_steps base
+export root work all_sources cores
+# One at a time, because a large unit takes most of the machine's memory.
+# LRC_PNR_ONLY names a subset to run; the table still covers every unit.
+for design in "${units[@]}"; do
+  if [ -n "${LRC_PNR_ONLY:-}" ] && ! grep -qxF "$design" <(tr ' ' '\n' <<<"$LRC_PNR_ONLY"); then
+    continue
+  fi
+  echo "pnr: $design" >&2
+  layout "$design"
+done
+
+# TABLE
+failed=0
+printf '\n%-16s %7s %9s %6s %8s %10s %8s %8s %5s %7s %6s  %s\n' design cells "area um2" \
+  "util %" "WNS ps" "TNS ps" "hold ps" unrouted DRC minutes "GB" result
+for design in "${units[@]}"; do
+  status=$(field status "$design")
+  cells=$(field cells "$design")
+  area=$(field area "$design")
+  utilization=$(field utilization "$design")
+  wns=$(field setup_wns "$design")
+  worst=$(field setup_ws "$design")
+  tns=$(field setup_tns "$design")
+  hold=$(field hold_ws "$design")
+  unrouted=$(field unrouted_nets "$design")
+  drc=$(field drc "$design")
+  listed=$(field drc_listed "$design")
+  minutes=$(field minutes "$design")
+  peak=$(field peak_gb "$design")
+
+  verdict=met
+  missing=""
+  for value in cells area utilization wns worst tns hold unrouted drc listed minutes peak; do
+    number "${!value}" || missing="$missing $value"
+  done
+  if [ -z "$status" ]; then
+    verdict="FAILED (not run)"
+  elif [ "$status" != routed ]; then
+    verdict="FAILED ($status)"
+  elif [ -n "$missing" ]; then
+    verdict="FAILED (no figure for$missing, see $design/pnr.log)"
+  elif [ "$drc" != "$listed" ]; then
+    verdict="FAILED (route metrics give $drc DRC errors, the report lists $listed)"
+  else
+    reasons=()
+    [ "$unrouted" -eq 0 ] || reasons+=("unrouted nets")
+    [ "$drc" -eq 0 ] || reasons+=("router DRC")
+    ! negative "$worst" || reasons+=("setup at WC")
+    ! negative "$hold" || reasons+=("hold at BC")
+    if [ ${#reasons[@]} -gt 0 ]; then
+      verdict="FAILED ($(IFS=,; echo "${reasons[*]}" | sed 's/,/, /g'))"
+    fi
+  fi
+  [ "$verdict" = met ] || failed=$((failed + 1))
+  printf '%-16s %7s %9s %6s %8s %10s %8s %8s %5s %7s %6s  %s\n' "$design" "${cells:--}" \
+    "${area:--}" "${utilization:--}" "${wns:--}" "${tns:--}" "${hold:--}" "${unrouted:--}" \
+    "${drc:--}" "${minutes:--}" "${peak:--}" "$verdict"
+done
+
+echo
+if [ $failed -gt 0 ]; then
+  echo "pnr: FAILED ($failed of ${#units[@]} units not laid out clean at 1.876 ns)"
+  exit 1
+fi
+echo "pnr: every unit routed clean, setup met at WC and hold at BC"

@@ -1,0 +1,40 @@
+# FLOORPLAN
+# Most units have more ports than a core at 40 % utilization has room for on
+# its edge (pins two tracks apart on M4 and M5, about 10 per um of die edge).
+# Those get a square die sized for their pins with about 15 % to spare, and a
+# core 1.08 um inside it.
+ifneq ($(filter lrc_regs,$(LRC_UNIT)),)
+export DIE_AREA           = 0 0 129.6 129.6
+export CORE_AREA          = 1.08 1.08 128.52 128.52
+else ifneq ($(filter lrc_order lrc_err,$(LRC_UNIT)),)
+export DIE_AREA           = 0 0 99.36 99.36
+export CORE_AREA          = 1.08 1.08 98.28 98.28
+else ifneq ($(filter lrc_cfg,$(LRC_UNIT)),)
+export DIE_AREA           = 0 0 70.2 70.2
+export CORE_AREA          = 1.08 1.08 69.12 69.12
+else
+export CORE_UTILIZATION   = 40
+endif
+export PLACE_DENSITY      = 0.50
+
+# TIMING REPAIR
+# Hold is repaired to 10 ps, because detailed routing adds a little delay at
+# the BC corner after the last repair.
+export HOLD_SLACK_MARGIN  = 10
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(LRC_ROOT)/syn/layout_report.tcl
+
+# BLOCKS
+# A unit of more than about 50,000 cells is laid out in two levels. Its
+# largest submodules (LRC_UNIT_BLOCKS) are laid out first, each as a unit of
+# its own with this config and SDC, and the unit's own logic is then placed
+# and routed with their abstracts as macros. scripts/pnr.sh passes the
+# finished blocks in LRC_BLOCKS.
+ifneq ($(LRC_BLOCKS),)
+lrc_abstract = $(LRC_BLOCK_HOME)/$(1)/results/asap7/$(1)/base/$(1)$(2)
+export SYNTH_BLACKBOXES   = $(LRC_BLOCKS)
+export ADDITIONAL_LEFS   += $(foreach block,$(LRC_BLOCKS),$(call lrc_abstract,$(block),.lef))
+export WC_LIB_FILES      += $(foreach block,$(LRC_BLOCKS),$(call lrc_abstract,$(block),_WC.lib))
+export BC_LIB_FILES      += $(foreach block,$(LRC_BLOCKS),$(call lrc_abstract,$(block),_BC.lib))
+endif

@@ -1,0 +1,56 @@
+# Figures of the finished layout for scripts/pnr.sh, one "name value" a line.
+# The flow's own metrics give the worst over both corners, so setup is read
+# at WC and hold at BC here.
+set report_file [open $::env(REPORTS_DIR)/6_lrc_layout.rpt w]
+
+# CORNERS
+set setup_scene [sta::find_scene WC]
+set hold_scene [sta::find_scene BC]
+if { $setup_scene eq "NULL" || $hold_scene eq "NULL" } {
+  error "layout report: corners WC and BC are not defined"
+}
+puts $report_file [format "setup_wns %.1f" \
+  [expr { min(0.0, [sta::time_sta_ui [sta::worst_slack_scene $setup_scene max]]) }]]
+puts $report_file [format "setup_ws %.1f" \
+  [sta::time_sta_ui [sta::worst_slack_scene $setup_scene max]]]
+puts $report_file [format "setup_tns %.1f" \
+  [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $setup_scene max]]]
+puts $report_file [format "hold_ws %.1f" \
+  [sta::time_sta_ui [sta::worst_slack_scene $hold_scene min]]]
+
+# CELLS AND AREA
+set block [ord::get_db_block]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isFiller] || [$master isEndCap] || [$master getType] eq "CORE_WELLTAP" } {
+    continue
+  }
+  incr cells
+  set area [expr { $area + [ord::dbu_to_microns [$master getWidth]] \
+    * [ord::dbu_to_microns [$master getHeight]] }]
+}
+set core [$block getCoreArea]
+set core_area [expr { [ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]] }]
+puts $report_file "cells $cells"
+puts $report_file [format "area %.1f" $area]
+puts $report_file [format "utilization %.1f" [expr { 100.0 * $area / $core_area }]]
+
+# ROUTING
+# A signal net with two or more pins and no wire is unrouted
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [$net getITermCount] + [$net getBTermCount] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts $report_file "unrouted_nets $unrouted"
+
+close $report_file
