@@ -5,7 +5,7 @@ PYTHON := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint elab test coverage formal mutants model synth pnr ci clean
+.PHONY: all setup lint elab test coverage formal mutants model synth pnr gate ci clean
 
 all: ci
 
@@ -41,9 +41,12 @@ model:
 synth:
 	scripts/synth.sh synth
 
-# Layout runs by hand, outside ci
+# Layout and the gate-level check run by hand, outside ci
 pnr:
 	scripts/pnr.sh
+
+gate: setup
+	PYTHON=$(PYTHON) scripts/gate.sh
 
 formal:
 	scripts/formal.sh
