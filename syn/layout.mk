@@ -31,6 +31,19 @@ export POST_FINAL_REPORT_TCL = $(LRC_ROOT)/syn/layout_report.tcl
 # its own with this config and SDC, and the unit's own logic is then placed
 # and routed with their abstracts as macros. scripts/pnr.sh passes the
 # finished blocks in LRC_BLOCKS.
+#
+# A block is laid out with its own default parameters, so only submodules
+# that are instantiated once, whose defaults equal what the unit passes and
+# that have no type parameter (which a black box cannot take) are listed.
+LRC_UNIT_BLOCKS_lrc_axi_in      = lrc_axi_in_write lrc_axi_in_read lrc_axi_in_cpl
+LRC_UNIT_BLOCKS_lrc_dl_tx       = lrc_dl_tx_buffer lrc_dl_tx_replay lrc_dl_tx_frame
+LRC_UNIT_BLOCKS_lrc_tx_tl       = lrc_tx_posted_data lrc_tx_tl_issue
+LRC_UNIT_BLOCKS_lrc_rx_tl       = lrc_rx_parse lrc_rx_header lrc_rx_store
+LRC_UNIT_BLOCKS_lrc_tag_tracker = lrc_tag_table lrc_tag_read lrc_tag_write
+LRC_UNIT_BLOCKS_lrc_axi_out     = lrc_axi_out_park
+LRC_UNIT_BLOCKS_lrc_dl_rx       = lrc_dl_rx_frame lrc_dl_rx_check
+LRC_UNIT_BLOCKS                 = $(LRC_UNIT_BLOCKS_$(LRC_UNIT))
+
 ifneq ($(LRC_BLOCKS),)
 lrc_abstract = $(LRC_BLOCK_HOME)/$(1)/results/asap7/$(1)/base/$(1)$(2)
 export SYNTH_BLACKBOXES   = $(LRC_BLOCKS)
