@@ -73,7 +73,11 @@ flow_steps() {
 layout() {
   local design=$1
   local dir="$work/$design"
-  rm -rf "$dir"
+  # LRC_PNR_KEEP=1 resumes the flow after its last finished step, for a
+  # change that touches only later steps
+  if [ "${LRC_PNR_KEEP:-0}" = 0 ]; then
+    rm -rf "$dir"
+  fi
   mkdir -p "$dir"
 
   local blocks
@@ -85,24 +89,33 @@ layout() {
     >"$dir/pnr.log" 2>&1 || code=$?
 
   local result="$dir/result.txt"
-  echo "minutes $(((SECONDS - start + 59) / 60))" >"$result"
+  echo "wall_minutes $(((SECONDS - start + 59) / 60))" >"$result"
   case $code in
     0) echo "status routed" >>"$result" ;;
     124 | 137) echo "status timed out" >>"$result" ;;
     *) echo "status flow stopped, see $design/pnr.log" >>"$result" ;;
   esac
 
-  # Peak memory of any flow step, blocks included
-  find "$dir" -path '*/logs/*' -name '*.log' -exec cat {} + 2>/dev/null |
-    awk '/Peak memory: [0-9]+KB/ { sub(/.*Peak memory: /, ""); sub(/KB.*/, ""); if ($0 + 0 > peak) peak = $0 + 0 }
-      END { if (peak > 0) printf "peak_gb %.1f\n", peak / 1048576 }' >>"$result"
+  # Run time of the flow steps and peak memory of any of them, blocks included
+  find "$dir" -path '*/logs/*' -name '*.log' ! -name '*.tmp.log' -exec cat {} + 2>/dev/null |
+    awk '/^Elapsed time: [0-9:.]+\[h:\]min:sec/ {
+        split($3, part, "[[]"); count = split(part[1], field, ":"); seconds = 0
+        for (i = 1; i <= count; i++) seconds = seconds * 60 + field[i]
+        total += seconds }
+      /Peak memory: [0-9]+KB/ { value = $0; sub(/.*Peak memory: /, "", value); sub(/KB.*/, "", value)
+        if (value + 0 > peak) peak = value + 0 }
+      END { if (total > 0) printf "minutes %d\n", (total + 59) / 60
+        if (peak > 0) printf "peak_gb %.1f\n", peak / 1048576 }' >>"$result"
 
   [ $code -eq 0 ] || return 0
   local reports
   reports=$(base "$dir" "$design" reports)
-  if [ -f "$reports/6_lrc_layout.rpt" ]; then
-    cat "$reports/6_lrc_layout.rpt" >>"$result"
-  fi
+  local report
+  for report in 4_lrc_port_delays.rpt 6_lrc_layout.rpt; do
+    if [ -f "$reports/$report" ]; then
+      cat "$reports/$report" >>"$result"
+    fi
+  done
 
   # Router DRC count, from the route metrics and the last DRC report
   local logs
