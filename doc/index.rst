@@ -13,5 +13,6 @@ Lulua-RC
    coverage
    formal
    synthesis
+   layout
    reference_model
    design_review

@@ -72,11 +72,12 @@ def main():
                         help="the same tests on the RTL in Verilator, to check the tests themselves")
     args = parser.parse_args()
 
+    # The simulator's Python takes its search path from this one
+    for folder in ("gate", "top", ""):
+        sys.path.insert(0, str(REPO / "dv" / folder))
+
     if args.rtl:
-        sys.path.insert(0, str(REPO / "dv"))
         from common.runner import run
-        os.environ["PYTHONPATH"] = os.pathsep.join([str(REPO / "dv" / "top"), str(REPO / "dv" / "gate"),
-                                                    os.environ.get("PYTHONPATH", "")])
         run(toplevel="lrc_tb_top", test_module="cocotb_gate", build_name="gate_rtl",
             filelists=["rtl/lrc.f", "rtl/sim/sim.f"], sources=["dv/top/lrc_tb_top.sv"],
             testcase=args.testcase, test_dir=BUILD / "gate_rtl_run")
@@ -113,12 +114,9 @@ def main():
     runner = get_runner("icarus")
     runner.build(sources=sources, hdl_toplevel=toplevel, build_dir=build_dir, timescale=("1ps", "1ps"),
                  build_args=["-Wno-timescale"], always=True)
-    python_path = [str(REPO / "dv"), str(REPO / "dv" / "top"), str(REPO / "dv" / "gate"),
-                   os.environ.get("PYTHONPATH", "")]
     results = runner.test(hdl_toplevel=toplevel, test_module=module, build_dir=build_dir,
                           test_dir=build_dir, testcase=args.testcase,
-                          extra_env={"PYTHONPATH": os.pathsep.join(python_path),
-                                     "LRC_GATE_PORTS": str(ports_file)})
+                          extra_env={"LRC_GATE_PORTS": str(ports_file)})
     total, failed = get_results(results)
     if total == 0 or failed:
         sys.exit(f"gate: FAILED, {failed} of {total} tests failed on {toplevel}")

@@ -1,0 +1,189 @@
+Layout
+======
+
+The units are placed and routed one at a time with the OpenROAD flow scripts
+on ASAP7, from the same config (``syn/config.mk``) and SDC
+(``syn/constraint.sdc``) that synthesis uses. Layout settings sit in
+``syn/layout.mk``, which the config includes, and in two hooks that the flow
+calls (``syn/layout_cts.tcl`` and ``syn/layout_report.tcl``). None of them
+changes what synthesis does.
+
+A unit is laid out clean when every net is routed, the router reports no DRC
+violation, the worst setup slack at the slow corner (WC) and the worst hold
+slack at the fast corner (BC) are not negative, all at the core clock of
+1.876 ns. The clock is never relaxed to make a unit pass.
+
+Flow
+----
+
+- The flow synthesizes the unit again in its own work folder, with the same
+  sources that ``make synth`` uses, then runs floorplan, placement, clock
+  tree, global and detailed routing and the final report.
+- Timing repair covers both corners. Hold is repaired to a margin of 10 ps,
+  because detailed routing adds a little delay after the last repair.
+- ``syn/layout_report.tcl`` runs at the end of the final report and writes
+  the figures of the table below: setup slack at WC, hold slack at BC, cells
+  and area without tap and filler cells, utilization of the core, and the
+  number of signal nets with two or more pins and no wire. The router's DRC
+  count comes from the route metrics and is checked against the last DRC
+  report. Run time is the sum of the flow steps and memory is the peak of
+  any step.
+
+Port delays
+-----------
+
+The SDC gives every port half a cycle (938 ps maximum) and a minimum delay of
+20 ps, against an ideal clock. Once the clock tree is built, the registers of
+a unit see the clock 160 to 330 ps late (``lrc_regs``), and a 20 ps minimum
+input delay against that would ask for hold buffers on every input path. In
+the full design the registers on the other side of a port hang on the same
+tree, so ``syn/layout_cts.tcl`` moves the port delays by the insertion delay
+just before the flow repairs timing after the clock tree:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Moved by
+   * - Input, maximum
+     - latest clock arrival at a register of the unit
+   * - Input, minimum
+     - earliest clock arrival
+   * - Output, maximum
+     - minus the earliest clock arrival
+   * - Output, minimum
+     - minus the latest clock arrival
+
+Each bound takes the pessimistic end of the range, so neither setup nor hold
+gains from the move. The later steps of the flow keep these delays. The
+arrival range of each run is in ``4_lrc_port_delays.rpt`` of its reports.
+
+Floorplan
+---------
+
+Every unit has a 512-bit datapath or a wide settings bus, and most of them
+have more ports than the edge of a core at 40 % utilization can take. Pins are
+placed on M4 and M5, two tracks apart, which gives about 10 pins per micron of
+die edge. A unit that would not fit gets a square die sized for its pins with
+about 15 % to spare, and a core 1.08 µm inside it. The others keep a core
+utilization of 40 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Ports (bits)
+     - Die (µm)
+     - Core setting
+     - Pin positions
+   * - ``lrc_regs``
+     - 4,545
+     - 129.6 × 129.6
+     - fixed
+     - about 5,290
+   * - ``lrc_order``
+     - 3,514
+     - 99.36 × 99.36
+     - fixed
+     - about 4,050
+   * - ``lrc_err``
+     - 3,462
+     - 99.36 × 99.36
+     - fixed
+     - about 4,050
+   * - ``lrc_cfg``
+     - 2,477
+     - 70.2 × 70.2
+     - fixed
+     - about 2,860
+   * - ``lrc_dl_rx``
+     - 3,450
+     - from utilization
+     - 40 %
+     - about 5,800
+
+- Placement density is 0.50 for every unit. The pin-sized dies leave the
+  small units at 10 to 15 % utilization, so their cells sit in the middle of
+  the core and the wires to the pins are long.
+- SRAM and register-file macros are placed by the flow's macro placer with a
+  halo of 2 µm on each side (``MACRO_PLACE_HALO``). None of the small units
+  has a macro.
+
+Large units
+-----------
+
+The units above about 50,000 cells (``lrc_rx_tl``, ``lrc_dl_tx``,
+``lrc_axi_in``, ``lrc_axi_out``, ``lrc_tx_tl``, ``lrc_tag_tracker`` and
+``lrc_dl_rx``) would need 18 GB or more as one flat run, which the machine
+cannot give next to other work. They are laid out in two levels:
+
+1. Each submodule listed for the unit in ``LRC_UNIT_BLOCKS`` is laid out as a
+   unit of its own, with the same config and SDC, in
+   ``build/pnr/<unit>/blocks/<block>``. The flow then writes its abstract: a
+   LEF and a timing model for each corner (``generate_abstract``).
+2. The unit is synthesized with those submodules as black boxes
+   (``SYNTH_BLACKBOXES``), and its own logic is placed and routed with the
+   abstracts as macros. They are placed like the SRAM macros, with the same
+   halo.
+
+A block is laid out with its own default parameters. Only submodules that are
+instantiated once, whose defaults equal what the unit passes, and that have
+no type parameter (which a black box cannot take) are listed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Blocks
+   * - ``lrc_axi_in``
+     - ``lrc_axi_in_write``, ``lrc_axi_in_read``, ``lrc_axi_in_cpl``
+   * - ``lrc_dl_tx``
+     - ``lrc_dl_tx_buffer``, ``lrc_dl_tx_replay``, ``lrc_dl_tx_frame``
+   * - ``lrc_tx_tl``
+     - ``lrc_tx_posted_data``, ``lrc_tx_tl_issue``
+   * - ``lrc_rx_tl``
+     - ``lrc_rx_parse``, ``lrc_rx_header``, ``lrc_rx_store``
+   * - ``lrc_tag_tracker``
+     - ``lrc_tag_table``, ``lrc_tag_read``, ``lrc_tag_write``
+   * - ``lrc_axi_out``
+     - ``lrc_axi_out_park``
+   * - ``lrc_dl_rx``
+     - ``lrc_dl_rx_frame``, ``lrc_dl_rx_check``
+
+This scheme has not been run. The block sizes are not known yet, the blocks
+have no die entries of their own (they have wide ports too, so most of them
+will need one), and the block pins are not placed to face the unit's logic.
+``lrc_axi_out_read``, the largest part of ``lrc_axi_out``, takes a type
+parameter and stays in the unit's own logic.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What runs
+   * - ``make pnr``
+     - Every unit, one at a time, with four cores. Prints the table below and
+       fails unless every unit is laid out clean.
+   * - ``LRC_PNR_ONLY="lrc_cfg lrc_err" make pnr``
+     - Only the named units. The table still covers every unit and reports
+       the others from their last run.
+   * - ``LRC_PNR_KEEP=1 make pnr``
+     - Resumes each run after its last finished step, for a change that
+       touches only later steps of the flow.
+   * - ``LRC_PNR_TIMEOUT=14400 make pnr``
+     - A limit of four hours per unit (three hours by default).
+   * - ``LRC_PNR_CORES=8 make pnr``
+     - Eight cores per run.
+
+Work folders are ``build/pnr/<unit>``, with ``pnr.log`` and ``result.txt``.
+A run that stops or reaches its time limit is ``FAILED``, and so is a run
+with a missing report or a figure that does not parse, or whose DRC count
+differs between the route metrics and the DRC report.
+
+Results
+-------
+
+Not run yet.
