@@ -93,7 +93,12 @@ layout() {
   case $code in
     0) echo "status routed" >>"$result" ;;
     124 | 137) echo "status timed out" >>"$result" ;;
-    *) echo "status flow stopped, see $design/pnr.log" >>"$result" ;;
+    *)
+      local step
+      step=$(find "$dir" -path '*/logs/*' -name '*.log' -printf '%T@ %f\n' 2>/dev/null |
+        sort -n | tail -1 | sed 's/^[^ ]* //; s/\(\.tmp\)\?\.log$//')
+      echo "status flow stopped in ${step:-synthesis}, see $design/pnr.log" >>"$result"
+      ;;
   esac
 
   # Run time of the flow steps and peak memory of any of them, blocks included

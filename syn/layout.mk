@@ -22,8 +22,9 @@ export PLACE_DENSITY      = 0.50
 # the BC corner after the last repair.
 export HOLD_SLACK_MARGIN  = 10
 
-# PORT DELAYS
-export PRE_CTS_TCL        = $(LRC_ROOT)/syn/layout_cts.tcl
+# PORT DELAYS AND REPAIR
+export PRE_CTS_TCL          = $(LRC_ROOT)/syn/layout_cts.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LRC_ROOT)/syn/layout_repair.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(LRC_ROOT)/syn/layout_report.tcl

@@ -37,6 +37,8 @@ proc lrc_port_delays_from_clock_tree { } {
     } else {
       set shift [expr { $bound eq "max" ? -$earliest : -$latest }]
     }
+    # Without -add_delay the new value replaces the old one of the same bound
+    regsub { -add_delay} $rest "" rest
     eval "set_${direction}_delay [expr { $value + $shift }] $rest"
     incr count
   }
@@ -54,8 +56,7 @@ proc lrc_port_delays_from_clock_tree { } {
     $count $earliest $latest]
 }
 
-rename repair_timing_helper lrc_flow_repair_timing_helper
-proc repair_timing_helper { args } {
+proc lrc_before_repair { } {
   lrc_port_delays_from_clock_tree
-  lrc_flow_repair_timing_helper {*}$args
 }
+source [file join [file dirname [info script]] layout_repair.tcl]
