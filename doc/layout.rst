@@ -4,9 +4,9 @@ Layout
 The units are placed and routed one at a time with the OpenROAD flow scripts
 on ASAP7, from the same config (``syn/config.mk``) and SDC
 (``syn/constraint.sdc``) that synthesis uses. Layout settings sit in
-``syn/layout.mk``, which the config includes, and in two hooks that the flow
-calls (``syn/layout_cts.tcl`` and ``syn/layout_report.tcl``). None of them
-changes what synthesis does.
+``syn/layout.mk``, which the config includes, and in hooks that the flow
+calls (``syn/layout_cts.tcl``, ``syn/layout_repair.tcl`` and
+``syn/layout_report.tcl``). None of them changes what synthesis does.
 
 A unit is laid out clean when every net is routed, the router reports no DRC
 violation, the worst setup slack at the slow corner (WC) and the worst hold
@@ -54,9 +54,16 @@ just before the flow repairs timing after the clock tree:
    * - Output, minimum
      - minus the latest clock arrival
 
-Each bound takes the pessimistic end of the range, so neither setup nor hold
-gains from the move. The later steps of the flow keep these delays. The
-arrival range of each run is in ``4_lrc_port_delays.rpt`` of its reports.
+Each bound takes the pessimistic end of the range. Compared with the ideal
+clock of the SDC, no port path gets more time than half a cycle for setup or
+less than the 20 ps for hold, and the unit's own clock skew is charged to
+every port path. The later steps of the flow keep these delays. The arrival
+range of each run is in ``4_lrc_port_delays.rpt`` of its reports.
+
+The skew on the pin-sized dies is large (163 ps in ``lrc_regs``), so hold
+repair needs many buffers. ``syn/layout_repair.tcl`` lets repair add up to
+60 % of the cell count in buffers, after the clock tree and after global
+routing, instead of the tool's 20 %.
 
 Floorplan
 ---------
@@ -187,3 +194,39 @@ Results
 -------
 
 Not run yet.
+
+Gate-level check
+----------------
+
+``make gate`` links the unit netlists of ``make synth``
+(``build/syn/<unit>/results/asap7/<unit>/base/1_2_yosys.v``) and the netlist
+of the ``lrc_top`` glue into the full design, and simulates it in Icarus
+Verilog with the ASAP7 cell models of the flow (the RVT files and
+``empty.v``). The SRAM and register-file macros use the project's own models
+in ``rtl/sim``. Every register starts unknown, as Icarus leaves it.
+
+The testbench is the one of ``dv/top``: ``lrc_tb_top.sv`` with the same
+Python environment and reference model. Icarus does not read the package
+types of ``lrc_tb_top.sv``, so Yosys writes the wrapper out again as plain
+Verilog with ``lrc_top`` as a black box, which puts every struct field where
+slang packs it. ``dv/gate/cocotb_gate.py`` has two tests:
+
+- ``reset_known`` holds reset from an unknown start and then checks, on each
+  of 200 cycles after reset, that the control outputs are known: the valid
+  and ready outputs of both AXI ports, ``apb_pready``, ``apb_pslverr``,
+  ``intx``, the three error outputs, ``link_tx_valid`` and the three link
+  requests.
+- ``smoke`` brings the link up, enumerates the endpoint through ECAM and
+  compares the result with the cocotbext-pcie root complex, writes and reads
+  64 bytes of MMIO, and has the device send one DMA write of 128 bytes and
+  one MSI. The checks are those of the top-level tests.
+
+``LRC_GATE_UNIT=lrc_regs make gate`` checks one unit netlist alone: every
+input is held at zero, the test first shows that outputs are unknown before
+reset, and then that every output bit is known after 16 cycles of reset.
+``python dv/gate/gate_runner.py --rtl`` runs the tests of
+``cocotb_gate.py`` on the RTL in Verilator, to check the tests themselves.
+
+A missing netlist stops ``make gate`` with the list of the missing files.
+A run that does not finish within ``LRC_GATE_TIMEOUT`` seconds (24 hours by
+default) fails.
