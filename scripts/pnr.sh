@@ -54,7 +54,7 @@ blocks_of() {
 }
 
 base() {
-  echo "$1/$2/$3/asap7/$2/base"
+  echo "$1/$3/asap7/$2/base"
 }
 
 # Layout of one unit. A large unit first lays out each of its blocks and
@@ -100,6 +100,21 @@ layout() {
       echo "status flow stopped in ${step:-synthesis}, see $design/pnr.log" >>"$result"
       ;;
   esac
+}
+
+field() {
+  cat "$work/$2/result.txt" "$work/$2/figures.txt" 2>/dev/null |
+    awk -v key="$1" '$1 == key { sub(/^[^ ]+ /, ""); print; exit }' || true
+}
+
+# Figures of one unit from the flow's logs and reports, read again each time
+# the table is printed
+collect() {
+  local design=$1
+  local dir="$work/$design"
+  local result="$dir/figures.txt"
+  [ -d "$dir" ] || return 0
+  : >"$result"
 
   # Run time of the flow steps and peak memory of any of them, blocks included
   find "$dir" -path '*/logs/*' -name '*.log' ! -name '*.tmp.log' -exec cat {} + 2>/dev/null |
@@ -112,7 +127,7 @@ layout() {
       END { if (total > 0) printf "minutes %d\n", (total + 59) / 60
         if (peak > 0) printf "peak_gb %.1f\n", peak / 1048576 }' >>"$result"
 
-  [ $code -eq 0 ] || return 0
+  [ "$(field status "$design")" = routed ] || return 0
   local reports
   reports=$(base "$dir" "$design" reports)
   local report
@@ -133,11 +148,6 @@ EOF
   if [ -f "$reports/5_route_drc.rpt" ]; then
     echo "drc_listed $(grep -c 'violation type' "$reports/5_route_drc.rpt" || true)" >>"$result"
   fi
-}
-
-field() {
-  awk -v key="$1" '$1 == key { sub(/^[^ ]+ /, ""); print; exit }' "$work/$2/result.txt" \
-    2>/dev/null || true
 }
 
 number() {
@@ -163,9 +173,11 @@ done
 
 # TABLE
 failed=0
-printf '\n%-16s %7s %9s %6s %8s %10s %8s %8s %5s %7s %6s  %s\n' design cells "area um2" \
-  "util %" "WNS ps" "TNS ps" "hold ps" unrouted DRC minutes "GB" result
+printf '\n%-16s %7s %9s %6s %8s %10s %8s %8s %8s %8s %5s %7s %6s  %s\n' design cells \
+  "area um2" "util %" "WNS ps" "TNS ps" "hold ps" "reg WNS" "reg hold" unrouted DRC minutes "GB" \
+  result
 for design in "${units[@]}"; do
+  collect "$design"
   status=$(field status "$design")
   cells=$(field cells "$design")
   area=$(field area "$design")
@@ -174,6 +186,8 @@ for design in "${units[@]}"; do
   worst=$(field setup_ws "$design")
   tns=$(field setup_tns "$design")
   hold=$(field hold_ws "$design")
+  internal_setup=$(field internal_setup_ws "$design")
+  internal_hold=$(field internal_hold_ws "$design")
   unrouted=$(field unrouted_nets "$design")
   drc=$(field drc "$design")
   listed=$(field drc_listed "$design")
@@ -182,7 +196,8 @@ for design in "${units[@]}"; do
 
   verdict=met
   missing=""
-  for value in cells area utilization wns worst tns hold unrouted drc listed minutes peak; do
+  for value in cells area utilization wns worst tns hold internal_setup internal_hold unrouted drc \
+    listed minutes peak; do
     number "${!value}" || missing="$missing $value"
   done
   if [ -z "$status" ]; then
@@ -197,16 +212,27 @@ for design in "${units[@]}"; do
     reasons=()
     [ "$unrouted" -eq 0 ] || reasons+=("unrouted nets")
     [ "$drc" -eq 0 ] || reasons+=("router DRC")
-    ! negative "$worst" || reasons+=("setup at WC")
-    ! negative "$hold" || reasons+=("hold at BC")
+    # Paths between ports are judged in the full design as well, so a unit
+    # whose registers meet both checks is marked as failing at its ports only
+    if negative "$worst" && ! negative "$internal_setup"; then
+      reasons+=("setup at WC, ports only")
+    elif negative "$worst"; then
+      reasons+=("setup at WC")
+    fi
+    if negative "$hold" && ! negative "$internal_hold"; then
+      reasons+=("hold at BC, ports only")
+    elif negative "$hold"; then
+      reasons+=("hold at BC")
+    fi
     if [ ${#reasons[@]} -gt 0 ]; then
-      verdict="FAILED ($(IFS=,; echo "${reasons[*]}" | sed 's/,/, /g'))"
+      verdict="FAILED ($(IFS=';'; echo "${reasons[*]}" | sed 's/;/; /g'))"
     fi
   fi
   [ "$verdict" = met ] || failed=$((failed + 1))
-  printf '%-16s %7s %9s %6s %8s %10s %8s %8s %5s %7s %6s  %s\n' "$design" "${cells:--}" \
-    "${area:--}" "${utilization:--}" "${wns:--}" "${tns:--}" "${hold:--}" "${unrouted:--}" \
-    "${drc:--}" "${minutes:--}" "${peak:--}" "$verdict"
+  printf '%-16s %7s %9s %6s %8s %10s %8s %8s %8s %8s %5s %7s %6s  %s\n' "$design" \
+    "${cells:--}" "${area:--}" "${utilization:--}" "${wns:--}" "${tns:--}" "${hold:--}" \
+    "${internal_setup:--}" "${internal_hold:--}" "${unrouted:--}" "${drc:--}" "${minutes:--}" \
+    "${peak:--}" "$verdict"
 done
 
 echo

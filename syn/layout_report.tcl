@@ -18,6 +18,16 @@ puts $report_file [format "setup_tns %.1f" \
 puts $report_file [format "hold_ws %.1f" \
   [sta::time_sta_ui [sta::worst_slack_scene $hold_scene min]]]
 
+# Register-to-register paths alone, as in the synthesis notes
+foreach {name bound scene} {internal_setup_ws max WC internal_hold_ws min BC} {
+  set paths [find_timing_paths -from [all_registers -clock_pins] \
+    -to [all_registers -data_pins] -path_delay $bound -scenes $scene -group_path_count 1]
+  if { [llength $paths] != 1 } {
+    error "layout report: no register-to-register path at $scene"
+  }
+  puts $report_file [format "$name %.1f" [get_property [lindex $paths 0] slack]]
+}
+
 # CELLS AND AREA
 set block [ord::get_db_block]
 set cells 0
