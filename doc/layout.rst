@@ -193,7 +193,86 @@ differs between the route metrics and the DRC report.
 Results
 -------
 
-Not run yet.
+The table is the one that ``make pnr`` prints, from runs on the sources of
+this version. Slack is in picoseconds at 1.876 ns. WNS and TNS are setup at
+WC, hold is the worst hold slack at BC, and the two register columns are the
+same checks for register-to-register paths alone. Run time is the sum of the
+flow steps on a shared machine with four cores per run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Util. (%)
+     - WNS
+     - TNS
+     - Hold
+     - Reg. WNS
+     - Reg. hold
+     - Unrouted
+     - DRC
+     - Time (min)
+     - Memory (GB)
+     - Result
+   * - ``lrc_cfg``
+     - 6,526
+     - 664.4
+     - 14.4
+     - -303.1
+     - -26,653.6
+     - -12.5
+     - 970.8
+     - 33.0
+     - 0
+     - 0
+     - 25
+     - 3.9
+     - FAILED (setup and hold at ports only)
+
+No unit is laid out clean yet, so ``make pnr`` fails.
+
+``lrc_cfg`` routes with no DRC violation and meets setup and hold on every
+register-to-register path. Its failures are the paths that run through the
+unit from port to port. The setup failure is the path from ``apb_request`` to
+``vsec_request`` (-303.1 ps, -294.8 ps in synthesis), and the hold failure is
+the combinational path from ``vsec_rdata`` to ``apb_answer`` and
+``ecam_answer`` (-12.5 ps). The latter comes from the port delay move, which
+charges the unit's clock skew (74.5 to 156.1 ps) to both ends of a path that
+has no register. Both kinds are judged again in the full design. The
+register columns of ``lrc_cfg`` were added to the report after its run, by
+running the same report script on its final database.
+
+Runs
+----
+
+- ``lrc_regs``, with the utilization of 40 % that synthesis had before the
+  layout settings: stopped at pin placement. The 4,545 port bits need 436 µm
+  of die edge and the core gave 300 µm. This led to the pin-sized dies.
+- ``lrc_regs``, pin-sized die, port delays from the ideal clock: stopped in
+  the clock tree step. Hold repair reached the tool's buffer limit after
+  4,487 buffers with -44.9 ps left, on paths from the ``cfg_settings`` inputs
+  to the ``settings`` registers (20 ps input delay against 164 to 327 ps of
+  clock insertion delay).
+- ``lrc_regs``, pin-sized die, port delays moved: stopped by hand during hold
+  repair, when the move was found to add the new delays beside the old ones
+  instead of replacing them. Setup repair after the clock tree had reached
+  -57.3 ps on the APB write paths and did not improve further.
+- ``lrc_cfg``: finished, in the table.
+
+In every ``lrc_regs`` run setup fails on the APB write paths, from
+``apb_req`` to the bridge registers (``msi_base``, ``window_base``,
+``window_limit``, ``window_target``): -174.6 ps after detailed placement. The
+input arrives half a cycle late, and the address decode and the write enable
+then fan out to about 1,500 registers spread over the core, through 10 levels
+and about 1.08 ns of logic and wire. In synthesis, without wires, the same
+path had 338.2 ps to spare. Because ``apb_req`` is an input of the full
+design too, this is a real failure, which the RTL must fix, for example by
+registering the APB request before the decode.
+
+Not run: ``lrc_dl_rx``, the two-level runs of the large units, and a
+detailed look at the clock trees of the pin-sized dies.
 
 Gate-level check
 ----------------
