@@ -261,12 +261,12 @@ Runs
   -57.3 ps on the APB write paths and did not improve further.
 - ``lrc_cfg``: finished, in the table.
 
-In every ``lrc_regs`` run setup fails on the APB write paths, from
+In both ``lrc_regs`` runs that were placed, setup fails on the APB write paths, from
 ``apb_req`` to the bridge registers (``msi_base``, ``window_base``,
 ``window_limit``, ``window_target``): -174.6 ps after detailed placement. The
-input arrives half a cycle late, and the address decode and the write enable
-then fan out to about 1,500 registers spread over the core, through 10 levels
-and about 1.08 ns of logic and wire. In synthesis, without wires, the same
+input arrives half a cycle late, and the address decode and the write
+enables then fan out to the registers spread over the core, with about
+1.08 ns of logic, buffers and wire. About 1,500 endpoints fail. In synthesis, without wires, the same
 path had 338.2 ps to spare. Because ``apb_req`` is an input of the full
 design too, this is a real failure, which the RTL must fix, for example by
 registering the APB request before the decode.
