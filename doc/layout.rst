@@ -261,8 +261,8 @@ Runs
   -57.3 ps on the APB write paths and did not improve further.
 - ``lrc_cfg``: finished, in the table.
 
-In both ``lrc_regs`` runs that were placed, setup fails on the APB write paths, from
-``apb_req`` to the bridge registers (``msi_base``, ``window_base``,
+In both ``lrc_regs`` runs that were placed, setup fails on the APB write
+paths, from ``apb_req`` to the bridge registers (``msi_base``, ``window_base``,
 ``window_limit``, ``window_target``): -174.6 ps after detailed placement. The
 input arrives half a cycle late, and the address decode and the write
 enables then fan out to the registers spread over the core, with about
@@ -309,3 +309,36 @@ reset, and then that every output bit is known after 16 cycles of reset.
 A missing netlist stops ``make gate`` with the list of the missing files.
 A run that does not finish within ``LRC_GATE_TIMEOUT`` seconds (24 hours by
 default) fails.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Netlist
+     - Result
+   * - ``LRC_GATE_UNIT=lrc_regs make gate``
+     - ``lrc_regs`` from the flow's synthesis with this config, the same file
+       byte for byte as with the config before the layout settings
+     - passed: 1,980 of 2,334 output bits unknown before reset, every bit
+       known after it
+   * - ``LRC_GATE_UNIT=lrc_cfg make gate``
+     - ``lrc_cfg`` from the synthesis step of its layout run, copied to
+       ``build/syn``
+     - passed: 443 of 2,327 output bits unknown before reset, every bit
+       known after it
+   * - ``python dv/gate/gate_runner.py --rtl``
+     - none, the RTL in Verilator
+     - both tests passed, in 11,173 ns of simulated time (about 6,000
+       cycles)
+   * - ``make gate``
+     - the full design
+     - not run: the twelve netlists of one version of the sources were not
+       at hand, and ``make gate`` stops with the list of missing files
+
+Icarus ran ``lrc_regs`` alone (14,117 cells) at about 23 cycles per second.
+The full design has about fifty times as many cells, so the smoke test on
+the full netlist should take hours. This is an estimate from the unit run,
+not a measurement.

@@ -413,4 +413,5 @@ sources, and the tag tracker has none yet, so there is no full-design row.
 Not run
 -------
 
-- Placement, routing, the fast corner and hold.
+- Placement, routing, the fast corner and hold in ``make synth``. The layout
+  notes give them for the units that were laid out (``make pnr``).
