@@ -230,8 +230,24 @@ flow steps on a shared machine with four cores per run.
      - 25
      - 3.9
      - FAILED (setup and hold at ports only)
+   * - ``lrc_err``
+     - 13,561
+     - 1,599.6
+     - 16.9
+     - -219.7
+     - -821.8
+     - -61.1
+     - 599.0
+     - 37.1
+     - 0
+     - 0
+     - 37
+     - 6.4
+     - FAILED (setup and hold at ports only)
 
-No unit is laid out clean yet, so ``make pnr`` fails.
+"Ports only" means that every failing path starts or ends at a unit port
+and that the register-to-register paths meet both checks, as in the
+synthesis notes. No unit is laid out clean yet, so ``make pnr`` fails.
 
 ``lrc_cfg`` routes with no DRC violation and meets setup and hold on every
 register-to-register path. Its failures are the paths that run through the
@@ -243,6 +259,14 @@ charges the unit's clock skew (74.5 to 156.1 ps) to both ends of a path that
 has no register. Both kinds are judged again in the full design. The
 register columns of ``lrc_cfg`` were added to the report after its run, by
 running the same report script on its final database.
+
+``lrc_err`` also routes clean and meets both checks between registers. Its
+setup failures run from ``cfg_link_disable`` to ``link_disable_req`` and from
+``err_control`` to the error outputs, without a register (-59.7 ps in
+synthesis), and its worst hold path runs from the ``state`` register to
+``link_disable_req``. The port delay move charges the clock skew of the unit
+(136.0 to 267.7 ps) to these paths. Hold repair added 6,735 buffers, which is
+why the unit has 13,561 cells after layout against 5,408 after synthesis.
 
 Runs
 ----
@@ -259,7 +283,9 @@ Runs
   repair, when the move was found to add the new delays beside the old ones
   instead of replacing them. Setup repair after the clock tree had reached
   -57.3 ps on the APB write paths and did not improve further.
-- ``lrc_cfg``: finished, in the table.
+- ``lrc_cfg`` and ``lrc_err``: finished, in the table.
+- ``lrc_order``: started after ``lrc_err``, not finished when these notes
+  were written.
 
 In both ``lrc_regs`` runs that were placed, setup fails on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``, ``window_base``,
@@ -271,8 +297,9 @@ path had 338.2 ps to spare. Because ``apb_req`` is an input of the full
 design too, this is a real failure, which the RTL must fix, for example by
 registering the APB request before the decode.
 
-Not run: ``lrc_dl_rx``, the two-level runs of the large units, and a
-detailed look at the clock trees of the pin-sized dies.
+Not run: ``lrc_dl_rx``, a ``lrc_regs`` run to the end, the two-level runs of
+the large units, and a look at the clock trees of the pin-sized dies, whose
+skew drives most of the hold buffers.
 
 Gate-level check
 ----------------
@@ -329,6 +356,11 @@ Gate-level runs
        ``build/syn``
      - passed: 443 of 2,327 output bits unknown before reset, every bit
        known after it
+   * - ``LRC_GATE_UNIT=lrc_err make gate``
+     - ``lrc_err`` from the synthesis step of its layout run, copied to
+       ``build/syn``
+     - passed: 41 of 44 output bits unknown before reset, every bit known
+       after it
    * - ``python dv/gate/gate_runner.py --rtl``
      - none, the RTL in Verilator
      - both tests passed, in 11,173 ns of simulated time (about 6,000
