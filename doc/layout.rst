@@ -197,7 +197,9 @@ The table is the one that ``make pnr`` prints, from runs on the sources of
 this version. Slack is in picoseconds at 1.876 ns. WNS and TNS are setup at
 WC, hold is the worst hold slack at BC, and the two register columns are the
 same checks for register-to-register paths alone. Run time is the sum of the
-flow steps on a shared machine with four cores per run.
+flow steps on a shared machine with four cores per run. Units that were not
+laid out show as ``FAILED (not run)`` in the printed table and are left out
+here.
 
 .. list-table::
    :header-rows: 1
