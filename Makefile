@@ -6,7 +6,7 @@ JOBS   ?= $(shell nproc)
 FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint elab test coverage formal mutants model synth ci clean
+.PHONY: all setup lint elab test coverage formal mutants model synth pnr gate ci clean
 
 all: ci
 
@@ -41,6 +41,13 @@ model:
 
 synth:
 	scripts/synth.sh synth
+
+# Layout and the gate-level check run by hand, outside ci
+pnr:
+	scripts/pnr.sh
+
+gate: setup
+	PYTHON=$(PYTHON) scripts/gate.sh
 
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) scripts/formal.sh

@@ -1,0 +1,378 @@
+Layout
+======
+
+The units are placed and routed one at a time with the OpenROAD flow scripts
+on ASAP7, from the same config (``syn/config.mk``) and SDC
+(``syn/constraint.sdc``) that synthesis uses. Layout settings sit in
+``syn/layout.mk``, which the config includes, and in hooks that the flow
+calls (``syn/layout_cts.tcl``, ``syn/layout_repair.tcl`` and
+``syn/layout_report.tcl``). None of them changes what synthesis does.
+
+A unit is laid out clean when every net is routed, the router reports no DRC
+violation, the worst setup slack at the slow corner (WC) and the worst hold
+slack at the fast corner (BC) are not negative, all at the core clock of
+1.876 ns. The clock is never relaxed to make a unit pass.
+
+Flow
+----
+
+- The flow synthesizes the unit again in its own work folder, with the same
+  sources that ``make synth`` uses, then runs floorplan, placement, clock
+  tree, global and detailed routing and the final report.
+- Timing repair covers both corners. Hold is repaired to a margin of 10 ps,
+  because detailed routing adds a little delay after the last repair.
+- ``syn/layout_report.tcl`` runs at the end of the final report and writes
+  the figures of the table below: setup slack at WC, hold slack at BC, cells
+  and area without tap and filler cells, utilization of the core, and the
+  number of signal nets with two or more pins and no wire. The router's DRC
+  count comes from the route metrics and is checked against the last DRC
+  report. Run time is the sum of the flow steps and memory is the peak of
+  any step.
+
+Port delays
+-----------
+
+The SDC gives every port half a cycle (938 ps maximum) and a minimum delay of
+20 ps, against an ideal clock. Once the clock tree is built, the registers of
+a unit see the clock 160 to 330 ps late (``lrc_regs``), and a 20 ps minimum
+input delay against that would ask for hold buffers on every input path. In
+the full design the registers on the other side of a port hang on the same
+tree, so ``syn/layout_cts.tcl`` moves the port delays by the insertion delay
+just before the flow repairs timing after the clock tree:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Moved by
+   * - Input, maximum
+     - latest clock arrival at a register of the unit
+   * - Input, minimum
+     - earliest clock arrival
+   * - Output, maximum
+     - minus the earliest clock arrival
+   * - Output, minimum
+     - minus the latest clock arrival
+
+Each bound takes the pessimistic end of the range. Compared with the ideal
+clock of the SDC, no port path gets more time than half a cycle for setup or
+less than the 20 ps for hold, and the unit's own clock skew is charged to
+every port path. The later steps of the flow keep these delays. The arrival
+range of each run is in ``4_lrc_port_delays.rpt`` of its reports.
+
+The skew on the pin-sized dies is large (163 ps in ``lrc_regs``), so hold
+repair needs many buffers. ``syn/layout_repair.tcl`` lets repair add up to
+60 % of the cell count in buffers, after the clock tree and after global
+routing, instead of the tool's 20 %.
+
+Floorplan
+---------
+
+Every unit has a 512-bit datapath or a wide settings bus, and most of them
+have more ports than the edge of a core at 40 % utilization can take. Pins are
+placed on M4 and M5, two tracks apart, which gives about 10 pins per micron of
+die edge. A unit that would not fit gets a square die sized for its pins with
+about 15 % to spare, and a core 1.08 µm inside it. The others keep a core
+utilization of 40 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Ports (bits)
+     - Die (µm)
+     - Core setting
+     - Pin positions
+   * - ``lrc_regs``
+     - 4,545
+     - 129.6 × 129.6
+     - fixed
+     - about 5,290
+   * - ``lrc_order``
+     - 3,514
+     - 99.36 × 99.36
+     - fixed
+     - about 4,050
+   * - ``lrc_err``
+     - 3,462
+     - 99.36 × 99.36
+     - fixed
+     - about 4,050
+   * - ``lrc_cfg``
+     - 2,477
+     - 70.2 × 70.2
+     - fixed
+     - about 2,860
+   * - ``lrc_dl_rx``
+     - 3,450
+     - from utilization
+     - 40 %
+     - about 5,800
+
+- Placement density is 0.50 for every unit. The pin-sized dies leave the
+  small units at 10 to 15 % utilization, so their cells sit in the middle of
+  the core and the wires to the pins are long.
+- SRAM and register-file macros are placed by the flow's macro placer with a
+  halo of 2 µm on each side (``MACRO_PLACE_HALO``). None of the small units
+  has a macro.
+
+Large units
+-----------
+
+The units above about 50,000 cells (``lrc_rx_tl``, ``lrc_dl_tx``,
+``lrc_axi_in``, ``lrc_axi_out``, ``lrc_tx_tl``, ``lrc_tag_tracker`` and
+``lrc_dl_rx``) would need 18 GB or more as one flat run, which the machine
+cannot give next to other work. They are laid out in two levels:
+
+1. Each submodule listed for the unit in ``LRC_UNIT_BLOCKS`` is laid out as a
+   unit of its own, with the same config and SDC, in
+   ``build/pnr/<unit>/blocks/<block>``. The flow then writes its abstract: a
+   LEF and a timing model for each corner (``generate_abstract``).
+2. The unit is synthesized with those submodules as black boxes
+   (``SYNTH_BLACKBOXES``), and its own logic is placed and routed with the
+   abstracts as macros. They are placed like the SRAM macros, with the same
+   halo.
+
+A block is laid out with its own default parameters. Only submodules that are
+instantiated once, whose defaults equal what the unit passes, and that have
+no type parameter (which a black box cannot take) are listed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Blocks
+   * - ``lrc_axi_in``
+     - ``lrc_axi_in_write``, ``lrc_axi_in_read``, ``lrc_axi_in_cpl``
+   * - ``lrc_dl_tx``
+     - ``lrc_dl_tx_buffer``, ``lrc_dl_tx_replay``, ``lrc_dl_tx_frame``
+   * - ``lrc_tx_tl``
+     - ``lrc_tx_posted_data``, ``lrc_tx_tl_issue``
+   * - ``lrc_rx_tl``
+     - ``lrc_rx_parse``, ``lrc_rx_header``, ``lrc_rx_store``
+   * - ``lrc_tag_tracker``
+     - ``lrc_tag_table``, ``lrc_tag_read``, ``lrc_tag_write``
+   * - ``lrc_axi_out``
+     - ``lrc_axi_out_park``
+   * - ``lrc_dl_rx``
+     - ``lrc_dl_rx_frame``, ``lrc_dl_rx_check``
+
+This scheme has not been run. The block sizes are not known yet, the blocks
+have no die entries of their own (they have wide ports too, so most of them
+will need one), and the block pins are not placed to face the unit's logic.
+``lrc_axi_out_read``, the largest part of ``lrc_axi_out``, takes a type
+parameter and stays in the unit's own logic.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What runs
+   * - ``make pnr``
+     - Every unit, one at a time, with four cores. Prints the table below and
+       fails unless every unit is laid out clean.
+   * - ``LRC_PNR_ONLY="lrc_cfg lrc_err" make pnr``
+     - Only the named units. The table still covers every unit and reports
+       the others from their last run.
+   * - ``LRC_PNR_KEEP=1 make pnr``
+     - Resumes each run after its last finished step, for a change that
+       touches only later steps of the flow.
+   * - ``LRC_PNR_TIMEOUT=14400 make pnr``
+     - A limit of four hours per unit (three hours by default).
+   * - ``LRC_PNR_CORES=8 make pnr``
+     - Eight cores per run.
+
+Work folders are ``build/pnr/<unit>``, with ``pnr.log`` and ``result.txt``.
+A run that stops or reaches its time limit is ``FAILED``, and so is a run
+with a missing report or a figure that does not parse, or whose DRC count
+differs between the route metrics and the DRC report.
+
+Results
+-------
+
+The table is the one that ``make pnr`` prints, from runs on the sources of
+this version. Slack is in picoseconds at 1.876 ns. WNS and TNS are setup at
+WC, hold is the worst hold slack at BC, and the two register columns are the
+same checks for register-to-register paths alone. Run time is the sum of the
+flow steps on a shared machine with four cores per run. Units that were not
+laid out show as ``FAILED (not run)`` in the printed table and are left out
+here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Util. (%)
+     - WNS
+     - TNS
+     - Hold
+     - Reg. WNS
+     - Reg. hold
+     - Unrouted
+     - DRC
+     - Time (min)
+     - Memory (GB)
+     - Result
+   * - ``lrc_cfg``
+     - 6,526
+     - 664.4
+     - 14.4
+     - -303.1
+     - -26,653.6
+     - -12.5
+     - 970.8
+     - 33.0
+     - 0
+     - 0
+     - 25
+     - 3.9
+     - FAILED (setup and hold at ports only)
+   * - ``lrc_err``
+     - 13,561
+     - 1,599.6
+     - 16.9
+     - -219.7
+     - -821.8
+     - -61.1
+     - 599.0
+     - 37.1
+     - 0
+     - 0
+     - 37
+     - 6.4
+     - FAILED (setup and hold at ports only)
+
+"Ports only" means that every failing path starts or ends at a unit port
+and that the register-to-register paths meet both checks, as in the
+synthesis notes. No unit is laid out clean yet, so ``make pnr`` fails.
+
+``lrc_cfg`` routes with no DRC violation and meets setup and hold on every
+register-to-register path. Its failures are the paths that run through the
+unit from port to port. The setup failure is the path from ``apb_request`` to
+``vsec_request`` (-303.1 ps, -294.8 ps in synthesis), and the hold failure is
+the combinational path from ``vsec_rdata`` to ``apb_answer`` and
+``ecam_answer`` (-12.5 ps). The latter comes from the port delay move, which
+charges the unit's clock skew (74.5 to 156.1 ps) to both ends of a path that
+has no register. Both kinds are judged again in the full design. The
+register columns of ``lrc_cfg`` were added to the report after its run, by
+running the same report script on its final database.
+
+``lrc_err`` also routes clean and meets both checks between registers. Its
+setup failures run from ``cfg_link_disable`` to ``link_disable_req`` and from
+``err_control`` to the error outputs, without a register (-59.7 ps in
+synthesis), and its worst hold path runs from the ``state`` register to
+``link_disable_req``. The port delay move charges the clock skew of the unit
+(136.0 to 267.7 ps) to these paths. Hold repair added 6,735 buffers, which is
+why the unit has 13,561 cells after layout against 5,408 after synthesis.
+
+Runs
+----
+
+- ``lrc_regs``, with the utilization of 40 % that synthesis had before the
+  layout settings: stopped at pin placement. The 4,545 port bits need 436 µm
+  of die edge and the core gave 300 µm. This led to the pin-sized dies.
+- ``lrc_regs``, pin-sized die, port delays from the ideal clock: stopped in
+  the clock tree step. Hold repair reached the tool's buffer limit after
+  4,487 buffers with -44.9 ps left, on paths from the ``cfg_settings`` inputs
+  to the ``settings`` registers (20 ps input delay against 164 to 327 ps of
+  clock insertion delay).
+- ``lrc_regs``, pin-sized die, port delays moved: stopped by hand during hold
+  repair, when the move was found to add the new delays beside the old ones
+  instead of replacing them. Setup repair after the clock tree had reached
+  -57.3 ps on the APB write paths and did not improve further.
+- ``lrc_cfg`` and ``lrc_err``: finished, in the table.
+- ``lrc_order``: started after ``lrc_err``, not finished when these notes
+  were written.
+
+In both ``lrc_regs`` runs that were placed, setup fails on the APB write
+paths, from ``apb_req`` to the bridge registers (``msi_base``, ``window_base``,
+``window_limit``, ``window_target``): -174.6 ps after detailed placement. The
+input arrives half a cycle late, and the address decode and the write
+enables then fan out to the registers spread over the core, with about
+1.08 ns of logic, buffers and wire. About 1,500 endpoints fail. In synthesis, without wires, the same
+path had 338.2 ps to spare. Because ``apb_req`` is an input of the full
+design too, this is a real failure, which the RTL must fix, for example by
+registering the APB request before the decode.
+
+Not run: ``lrc_dl_rx``, a ``lrc_regs`` run to the end, the two-level runs of
+the large units, and a look at the clock trees of the pin-sized dies, whose
+skew drives most of the hold buffers.
+
+Gate-level check
+----------------
+
+``make gate`` links the unit netlists of ``make synth``
+(``build/syn/<unit>/results/asap7/<unit>/base/1_2_yosys.v``) and the netlist
+of the ``lrc_top`` glue into the full design, and simulates it in Icarus
+Verilog with the ASAP7 cell models of the flow (the RVT files and
+``empty.v``). The SRAM and register-file macros use the project's own models
+in ``rtl/sim``. Every register starts unknown, as Icarus leaves it.
+
+The testbench is the one of ``dv/top``: ``lrc_tb_top.sv`` with the same
+Python environment and reference model. Icarus does not read the package
+types of ``lrc_tb_top.sv``, so Yosys writes the wrapper out again as plain
+Verilog with ``lrc_top`` as a black box, which puts every struct field where
+slang packs it. ``dv/gate/cocotb_gate.py`` has two tests:
+
+- ``reset_known`` holds reset from an unknown start and then checks, on each
+  of 200 cycles after reset, that the control outputs are known: the valid
+  and ready outputs of both AXI ports, ``apb_pready``, ``apb_pslverr``,
+  ``intx``, the three error outputs, ``link_tx_valid`` and the three link
+  requests.
+- ``smoke`` brings the link up, enumerates the endpoint through ECAM and
+  compares the result with the cocotbext-pcie root complex, writes and reads
+  64 bytes of MMIO, and has the device send one DMA write of 128 bytes and
+  one MSI. The checks are those of the top-level tests.
+
+``LRC_GATE_UNIT=lrc_regs make gate`` checks one unit netlist alone: every
+input is held at zero, the test first shows that outputs are unknown before
+reset, and then that every output bit is known after 16 cycles of reset.
+``python dv/gate/gate_runner.py --rtl`` runs the tests of
+``cocotb_gate.py`` on the RTL in Verilator, to check the tests themselves.
+
+A missing netlist stops ``make gate`` with the list of the missing files.
+A run that does not finish within ``LRC_GATE_TIMEOUT`` seconds (24 hours by
+default) fails.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Netlist
+     - Result
+   * - ``LRC_GATE_UNIT=lrc_regs make gate``
+     - ``lrc_regs`` from the flow's synthesis with this config, the same file
+       byte for byte as with the config before the layout settings
+     - passed: 1,980 of 2,334 output bits unknown before reset, every bit
+       known after it
+   * - ``LRC_GATE_UNIT=lrc_cfg make gate``
+     - ``lrc_cfg`` from the synthesis step of its layout run, copied to
+       ``build/syn``
+     - passed: 443 of 2,327 output bits unknown before reset, every bit
+       known after it
+   * - ``LRC_GATE_UNIT=lrc_err make gate``
+     - ``lrc_err`` from the synthesis step of its layout run, copied to
+       ``build/syn``
+     - passed: 41 of 44 output bits unknown before reset, every bit known
+       after it
+   * - ``python dv/gate/gate_runner.py --rtl``
+     - none, the RTL in Verilator
+     - both tests passed, in 11,173 ns of simulated time (about 6,000
+       cycles)
+   * - ``make gate``
+     - the full design
+     - not run: the twelve netlists of one version of the sources were not
+       at hand, and ``make gate`` stops with the list of missing files
+
+Icarus ran ``lrc_regs`` alone (14,117 cells) at about 23 cycles per second.
+The full design has about fifty times as many cells, so the smoke test on
+the full netlist should take hours. This is an estimate from the unit run,
+not a measurement.
