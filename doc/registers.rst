@@ -123,8 +123,8 @@ Fields with an effect on the block:
   function zero.
 
 Completion timeout. A nonzero CPL_TIMEOUT bridge register gives the timeout
-in cycles. A nonzero write below the specification's floor of 488 cycles
-stores 488, and reads return the stored value. When it is zero, Device
+in cycles. A nonzero write below the specification's floor of 1,024 cycles
+stores 1,024, and reads return the stored value. When it is zero, Device
 Control 2 selects the timeout, and every range it offers is far above the
 floor:
 
@@ -212,7 +212,7 @@ Offset                   Name                   Access Reset        Fields
 ======================== ====================== ====== ============ ==========================================
 0x1000                   ID                     RO     0x4C520100   block code [31:16], major [15:8], minor [7:0]
 0x1004                   CONTROL                RW     0x00000000   STRICT_POSTED (0), ECRC_CHECK (1)
-0x1008                   CPL_TIMEOUT            RW     0x00000000   cycles [31:0], zero selects Device Control 2, 1 to 487 store 488
+0x1008                   CPL_TIMEOUT            RW     0x00000000   cycles [31:0], zero selects Device Control 2, 1 to 1023 store 1024
 0x100C                   CRS_RETRY              RW     0x00000008   re-issues after CRS [7:0]
 0x1010                   REPLAY_TIMER           RW     0x00000000   cycles [15:0], zero selects the default
 0x1014                   ACKNAK_LATENCY         RW     0x00000000   cycles [15:0], zero selects the default

@@ -390,12 +390,16 @@ before the programmed timeout is due and whatever answers are queued ahead of
 the read on R. The SLVERR answer itself follows in answer order. A read whose
 tags have all completed by its deadline is answered with its data.
 
-The completion timeout is at least 488 cycles, so that no deadline falls
-before the acceptance of its own request. The longest case is a 4 KB write of
-256 16-byte beats, which expires early by the 24 cycles of the answer
-pipeline, the 16 cycles of the containment trigger and two cycles per beat for
-the drain of its W data, less the 64 cycles allowed past the timeout
-(24 + 16 + 2 x 256 - 64 = 488).
+The completion timeout is at least 1,024 cycles. The tightest request is a
+4 KB write of 256 16-byte beats accepted while 63 W beats are still owed to
+earlier writes, so its deadline counts 319 beats (see the AW deadline below).
+It expires early by the 24 cycles of the answer pipeline, the 16 cycles of the
+containment trigger and two cycles per counted beat for the drain of the W
+data, less the 64 cycles allowed past the timeout, which is 614 cycles before
+the timeout ends. With W data at one beat per cycle its last beat is taken
+about 319 cycles after its AW, so a timeout of 3 x 319 - 24 = 933 cycles plus
+the write pipeline is the least at which a write whose data flows never
+reaches its deadline. The floor rounds this up to 1,024 cycles.
 
 The timeout and a late completion for the same tag are serialized in one tag
 pipeline, so exactly one response leaves. A request still queued in
@@ -417,9 +421,12 @@ length, lower address or byte count does not fit the new request, and is taken
 as data of the new request when it fits. The eight tags for I/O and
 configuration requests are picked from a bitmap and can be reused at once.
 
-Every accepted AW also has a deadline that runs until its B. A write whose
-data cannot be taken, because the device withholds posted credits and the P
-queue is full, is covered by it. The head of the P queue in ``lrc_tx_tl`` has a
+Every accepted AW also has a deadline that runs until its B. It is set at
+the AW handshake and counts the write's own W beats plus the W beats still
+owed to earlier writes at that moment, because the drain takes those first.
+An AW is held while 64 or more beats are owed, so a deadline counts at most
+319 beats. A write whose data cannot be taken, because the device withholds
+posted credits and the P queue is full, is covered by it. The head of the P queue in ``lrc_tx_tl`` has a
 progress timer with the same period. Expiry of either triggers containment,
 and the drain then takes the blocked W data and answers the write.
 

@@ -37,7 +37,7 @@ module lrc_regs
   localparam int unsigned ADDRESS_BITS = 16;
   localparam logic [31:0] ID_VALUE = 32'h4C52_0100;
   localparam logic [7:0] CRS_RETRY_RESET = 8'd8;
-  localparam logic [31:0] CPL_TIMEOUT_MIN = 32'd488;  // cycles, nonzero values below it are raised
+  localparam logic [31:0] CPL_TIMEOUT_MIN = 32'd1024;  // cycles, nonzero values below it are raised
 
   // bridge register offsets
   localparam logic [15:0] CFG_LIMIT = 16'h1000;

@@ -221,7 +221,7 @@
 #define LRC_CONTROL_STRICT_POSTED    0x00000001u
 #define LRC_CONTROL_ECRC_CHECK       0x00000002u
 
-#define LRC_CPL_TIMEOUT_MIN          488u
+#define LRC_CPL_TIMEOUT_MIN          1024u
 
 #define LRC_CRS_RETRY_MASK           0x000000FFu
 #define LRC_CRS_RETRY_RESET          0x00000008u

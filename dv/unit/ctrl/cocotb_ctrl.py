@@ -30,10 +30,8 @@ WRITE_COMPARE = {
     0x21: 0xFFFFFFFF, 0x22: 0xFFFFFFFF, 0x23: 0xFFFFFFFF, 0x24: 0xFFFFFFFF,
 }
 
-# Smallest completion timeout in cycles: a 256-beat write expires early by the
-# answer pipeline, the containment trigger and two drain cycles per beat, less
-# the 64 cycles allowed past the timeout.
-CPL_TIMEOUT_FLOOR = 24 + 16 + 2 * 256 - 64
+# Smallest completion timeout in cycles, as the specification states it
+CPL_TIMEOUT_FLOOR = 1024
 
 
 def cpl_timeout_value(value):
