@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and got only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
 plan found DR-15 to DR-19. Cases found later by top-level tests and the
-review of the pipelined latency budget are DR-20 to DR-31. The table keeps each fault, its severity, the fix
+review of the pipelined latency budget are DR-20 to DR-31, and the review of
+the second timing round, read before its stages were built, is DR-32 to DR-37. The table keeps each fault, its severity, the fix
 now in the specification, and the test or run that covers it. A row whose
 covering test does not exist yet says so.
 
@@ -299,3 +300,60 @@ covering test does not exist yet says so.
      - low
      - Not changed. Listed with KI-5.
      - ``latency_cpl_to_r``
+   * - DR-32
+     - The completion lookup between ``lrc_rx_tl`` and the tag tracker gets a
+       register stage of its own. A 32-byte read whose first beat spans two
+       ring lines already takes 12 cycles from its completion to RVALID, so
+       the extra receive cycle makes it 13.
+     - high
+     - No receive cycle is added. ``lrc_dl_rx`` forms the lookups while each
+       beat waits for its LCRC verdict and sends them from a register.
+     - top level ``latency_cpl_to_r`` (sizes, ring offsets and ID orders
+       swept); ``make synth`` of ``lrc_dl_rx`` and ``lrc_rx_tl``
+   * - DR-33
+     - The release decides from one-bit flags only and checks the lower
+       address of a first piece a cycle later. A device sends a completion
+       twice, the tag is freed and taken again for a read at another low
+       address, and the stale copy completes the new read, whose first beat
+       leaves on R with OKAY before the late check marks it.
+     - high
+     - The lower address of every tag stays in flops, and the release cycle
+       rejects a first piece whose lower address differs, as before. The
+       direct load matches a first piece on all seven lower address bits.
+     - no test: the receive stand-in of ``dv/unit/outbound`` releases every
+       completion right after its lookup (KI-11)
+   * - DR-34
+     - A timeout walk that follows the piece chain of an expired read from its
+       first tag runs through tags that the planner already consumed and freed,
+       and times out a tag of another read that took one of them.
+     - high
+     - A walk that falls behind the planner jumps to the planner's piece, and
+       an assertion checks that every walked tag belongs to the walked read.
+     - assertion in ``lrc_tag_order``; ``test_expiry_tags_reused`` does not
+       produce this order (KI-48)
+   * - DR-35
+     - A write deadline that counts the W beats owed to earlier writes makes a
+       healthy queue of two 256-beat narrow bursts expire at a timeout of
+       1,500 cycles and trigger containment.
+     - medium
+     - An AW is held while 64 or more beats are owed, so a deadline counts at
+       most 319 beats, and the completion timeout register has a floor of
+       1,024 cycles, derived in the specification.
+     - ``test_queued_writes_healthy`` (1,500 cycles); ``test_cpl_timeout_floor``
+   * - DR-36
+     - A completion released between the timeout report of its read and the
+       timeout of its tag is accepted and its tag freed, while the read is
+       answered SLVERR, and no unexpected completion is logged.
+     - medium
+     - Exactly one response still leaves. The interface document states this
+       outcome (KI-47).
+     - no test
+   * - DR-37
+     - Every unit registers ``drain`` once at its input. ``lrc_err`` would take
+       the empty and answered flags of units that have not yet seen the drain,
+       and the quarantine count of the tracker is cleared a cycle late.
+     - medium
+     - ``lrc_err`` reads the drain status only after the drain has been high
+       for two cycles and ignores the quarantine limit for two cycles after a
+       drain.
+     - top level ``test_top_contain.py`` (all seven triggers)

@@ -2,20 +2,7 @@ import pytest
 
 from top_runner import run_top
 
-KNOWN = {
-    "trigger_latency_storm_queued": "a read timeout is reported only when the answer planner reaches it, "
-                                    "so answers waiting on a held R delay the storm trigger",
-    "trigger_latency_quarantine_queued": "a read timeout quarantines its tag only when the answer planner "
-                                         "reaches it, so answers waiting on a held R delay the quarantine trigger",
-    "trigger_latency_storm_queued_slow": "a read timeout is reported only when the answer planner reaches it, "
-                                         "so answers waiting on a slow R delay the storm trigger",
-    "trigger_latency_quarantine_queued_slow": "a read timeout quarantines its tag only when the answer planner "
-                                              "reaches it, so answers waiting on a slow R delay the quarantine "
-                                              "trigger",
-}
-AW_IN_DECODE = ("an AW waiting in the decode registers behind a stalled burst has no deadline of its own, and the "
-                "drain takes the stalled burst first, so a 4 KB write right behind it gets B after timeout plus 64")
-KNOWN.update({f"write_deadline_aw_in_decode_s{seed}": AW_IN_DECODE for seed in (11, 23, 37)})
+KNOWN = {}
 
 TESTS = [
     "contain_split_read_err_fatal",

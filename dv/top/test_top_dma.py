@@ -2,10 +2,7 @@ import pytest
 
 from top_runner import run_top
 
-KNOWN = {
-    "latency_cpl_to_r": "a younger read completed while an older one on another ID waits reaches RVALID 16 or 17 "
-                        "cycles after its completion, and a 256-byte read whose data starts inside a ring line 13",
-}
+KNOWN = {}
 
 TESTS = [
     "dma_writes_sizes_alignments",
