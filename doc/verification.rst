@@ -682,18 +682,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - Issue
      - Kind
      - Reason or status
-   * - KI-1
-     - Timing at 1.876 ns is missed before placement on one register-to-register
-       path: the read piece generator of ``lrc_axi_out`` (``u_read.gen_beats`` to
-       ``u_read.tlp`` and ``u_read.walk_address``, 44 levels, -359.3 ps in
-       ``make synth``, -220.3 ps in an earlier run of the same path). It also
-       drives ``cfg_request`` and ``rd_take_info`` through 42 to 44 levels.
-     - target miss
-     - A two-stage generator met timing (+391.2 ps) but made release to RVALID 5 to
-       6 cycles on two of eight reads in ``test_latency`` and answered the timeout
-       storm up to 25 cycles late, and the cause was not found. It is not merged.
-       The figure is from the last ``lrc_axi_out`` run of ``make synth``
-       (``doc/synthesis.rst``).
    * - KI-2
      - The pnr target is not built, and the gate-level check of the
        synthesized netlist in Icarus is not run.
@@ -707,15 +695,15 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        two cycles of RAM latency. Header-only TLPs and posted writes meet 2
        cycles. Completion latency has no target.
    * - KI-5
-     - A read of several tags, and a completion beat that spans two ring lines,
-       reach RVALID 4 cycles after the release, one more than the budget of 3, and a
-       beat that spans two lines runs R at half rate. ``latency_cpl_to_r`` issues
-       32-byte reads at the 64-byte size and reports only its worst value over ring
-       offsets it does not control.
-     - target miss
-     - Only a one-tag read waiting in the planner starts in its release cycle. The
-       ring is read one line per cycle. The 12-cycle target is met at 12, but ring
-       offsets are not swept.
+     - A first R beat whose DWs span two ring lines reaches RVALID 4 cycles after
+       the release that completes its read, one more than the tracker's 3, and such
+       beats run R at half rate.
+     - allowed
+     - The ring is read one line per cycle. The budget gives this case the spare
+       cycle of the completion path, so the target holds: ``latency_cpl_to_r``
+       sweeps sizes of 4 to 256 bytes, every ring offset and both ID orders with R
+       idle and measures 12 cycles at worst (``make test``). A second ring read
+       port would remove it.
    * - KI-8
      - ``lrc_axi_out`` splits posted writes at 256 bytes when MPS is larger,
        limits I/O and configuration accesses to one DW, and holds at most 64
@@ -745,9 +733,13 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        (``test_copy_for_reused_tag``, expected failure). A second copy of a
        CRS completion counts as one more retry.
      - protocol limit
-     - The copy carries nothing that tells the two lives of the tag apart. A
-       generation bit would have to travel with the completion from ``lrc_rx_tl``.
-       The CRS case is not tested.
+     - A completion carries nothing that tells two lives of one tag apart. The
+       specification states how far apart the free tag order keeps two lives of a
+       tag (Completion timeout and tags). A copy whose lower address, length or
+       byte count differs is rejected in the release cycle, but no test releases
+       such a copy after its tag is reused, because the receive stand-in of
+       ``dv/unit/outbound`` releases every completion right after its lookup. The
+       CRS case is not tested.
    * - KI-13
      - The storm window opens at the first timeout, so a storm that straddles
        two windows can need up to twice the threshold.
@@ -759,11 +751,13 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - protocol limit
      - They belong to the physical layer, outside the block.
    * - KI-19
-     - Mutant 8 is waived and mutant 3 is proved equivalent
-       (``dv/mutants/waivers.tsv``). Mutant 8 has no eqy proof.
+     - Mutants 3 and 8 are waived (``dv/mutants/waivers.tsv``), which is the
+       most the table allows. Neither has an eqy proof that runs in ``make mutants``.
      - verification limit
-     - The eqy run on ``lrc_tag_table`` did not finish within 15 minutes, and no
-       reduced-configuration proof was tried.
+     - Mutant 3 is proved equal by the same Yosys passes with memories mapped to
+       flops, which ``scripts/mutant_equiv.py`` does not do since the read path of
+       ``lrc_axi_out`` holds the request FIFO of its decode stage. The eqy run on
+       ``lrc_tag_table`` for mutant 8 did not finish within 15 minutes.
    * - KI-20
      - A device read answered with CA is reported as Completer abort without
        its header.
@@ -783,18 +777,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - allowed
      - Containment is the recovery for that case. At the default severity it
        follows at once.
-   * - KI-24
-     - A write deadline counts the W beats of its own burst only. An AW held
-       in the decode registers of ``lrc_axi_out`` behind a stalled burst has
-       no ticket yet, and the drain takes the rest of the stalled burst
-       first, so a long burst accepted just after a short stalled one can be
-       answered after the timeout plus 64 cycles. ``write_deadline_4k_smallest_timeout``
-       may pass because the 256-byte writes ahead of the 4 KB write expire first, and
-       it runs on seed 1 only.
-     - defect
-     - Found by reasoning from the deadline budget, not by a test. Sending
-       the write ticket from the AW register, with the W beats still owed
-       ahead of it in its budget, would close it.
    * - KI-25
      - Line and branch coverage also count evaluations of combinational
        blocks before reset, from the random initial state.
@@ -836,22 +818,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        internal nets. A layout unit by unit with the same SDC would fail on them
        unless ``drain`` and the completion lookup are registered, which moves drain
        timing between units and costs a cycle on the completion path.
-   * - KI-32
-     - ``lrc_axi_out_read`` keeps its own AR register, window match,
-       translation and route beside the shared decode stage that AW uses.
-     - target miss
-     - The read path through the shared stage belongs to the two-stage read
-       generator of KI-1, which is not merged. The per-ID order lists of B and R
-       share ``lrc_id_order``.
-   * - KI-33
-     - A read timeout is reported to ``lrc_err``, and its tag quarantined,
-       only when the answer planner reaches that read. With other answers queued
-       ahead it can be seen up to 64 cycles after it is due, beyond the 16-cycle
-       trigger budget for the storm and quarantine triggers.
-     - defect
-     - The planner in ``lrc_tag_read`` would have to act on a timeout decided at
-       expiry. The top-level trigger tests expire one read at a time and meet the
-       budget.
    * - KI-34
      - A fresh TLP of more than two input beats reaches ``link_tx`` one cycle
        later per beat past the second, and ``lrc_dl_tx`` grew by about 35 % in
@@ -860,21 +826,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - A TLP starts only once its last beat is in the input register, so that it
        leaves without a gap. Four lines could not take a TLP still arriving and keep
        48 B per cycle under backpressure. Header-only TLPs keep 6 cycles.
-   * - KI-35
-     - A drain that has not yet reached its link reset cancels a replay index
-       lookup in flight, so the purge is lost and the ring's free position stays
-       behind ACKD_SEQ.
-     - defect
-     - Found by the replay proof work. Harmless today because ``lrc_err`` ends
-       every drain with a link reset. Not tested.
-   * - KI-36
-     - Reads on AXI IDs 0 and 1 are outstanding and the device answers the
-       younger first while R is idle. Its R leaves about 16 cycles after the
-       completion instead of 12, through the three-step ready pick.
-     - target miss
-     - Found by the budget review with a probe on the design before the timing
-       work. Loading a completed first-of-ID ticket straight from the release when
-       nothing else is ready would close it. No test.
    * - KI-37
      - Three one-beat reads on three IDs accepted in consecutive cycles: the
        third enters a non-empty NP queue, its head comes from the register file a
@@ -904,13 +855,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - verification limit
      - The drop itself is shown by the check that no host write lands in the
        bridge window.
-   * - KI-41
-     - Below a completion timeout of about 64 cycles plus the trigger
-       latency, no 4 KB request can meet the answer bound, though the specification
-       gives no lower limit for the timeout register.
-     - defect
-     - Found by reasoning. The Device Control 2 ranges are far above it. Not
-       tested.
    * - KI-42
      - After containment triggers, OKAY beats from completions received
        before the trigger can still be presented on R for up to 4 cycles.
@@ -935,6 +879,40 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        muxes of the first tag and expiry) are not timed.
      - target miss
      - The ``lrc_tag_tracker`` run has not finished (KI-29).
+
+   * - KI-47
+     - A completion released between the timeout report of its read and the
+       timeout of its tag by the expiry walk is accepted without an unexpected
+       completion log and its tag is freed, while the read is answered SLVERR.
+     - allowed
+     - Exactly one response leaves, and the interface document states this outcome.
+       Discarding such releases would need the tag table to know the reported reads.
+       Not tested.
+   * - KI-48
+     - The expiry walk jumps to the answer planner's piece when it falls behind
+       the planner, so it never follows the links of tags that the planner freed.
+       Only an assertion checks this. ``test_expiry_tags_reused`` does not produce
+       a walk running behind the planner.
+     - verification limit
+     - Found by the design review of the walk. The order needs a planner that
+       consumes and frees tags of the walked read while the walk waits on the
+       timeout port.
+   * - KI-49
+     - The AR decode stage of ``lrc_axi_out`` holds one AR, so at most one AR
+       is accepted every three cycles, which only reads of one or two beats reach.
+     - allowed
+     - A second AR without a ticket in the decode stage let a timeout storm answer
+       past the timeout plus 64. The latency and throughput targets do not depend
+       on the AR rate of such short reads.
+   * - KI-50
+     - A drain that cuts off a TLP in the frame stage of ``lrc_dl_tx`` leaves its
+       appended chunks in the replay ring without an index entry. If the drain ended
+       without a link reset, a later replay would misread the ring from that TLP.
+     - defect
+     - Found by reasoning while freeing the drain in the replay proof, which still
+       ends such drains with a link reset. ``lrc_err`` ends every drain with a link
+       reset, so it cannot happen in the block. Moving the ring's write position
+       back to the start of the cut TLP would close it. Not tested.
 
 Not covered
 -----------
