@@ -332,6 +332,9 @@ slang packs it. ``dv/gate/cocotb_gate.py`` has two tests:
 ``LRC_GATE_UNIT=lrc_regs make gate`` checks one unit netlist alone: every
 input is held at zero, the test first shows that outputs are unknown before
 reset, and then that every output bit is known after 16 cycles of reset.
+Outputs that carry a payload from registers without reset, next to a valid
+output of their own, are exempt and listed in ``dv/gate/cocotb_gate_unit.py``
+(``write_request``, ``read_request`` and ``cpl_release`` of ``lrc_order``).
 ``python dv/gate/gate_runner.py --rtl`` runs the tests of
 ``cocotb_gate.py`` on the RTL in Verilator, to check the tests themselves.
 
@@ -363,6 +366,11 @@ Gate-level runs
        ``build/syn``
      - passed: 41 of 44 output bits unknown before reset, every bit known
        after it
+   * - ``LRC_GATE_UNIT=lrc_order make gate``
+     - ``lrc_order`` from the synthesis step of its layout run, copied to
+       ``build/syn``
+     - passed: 659 of 688 output bits unknown before reset, all known after
+       it but the 646 bits of the three exempt payload outputs
    * - ``python dv/gate/gate_runner.py --rtl``
      - none, the RTL in Verilator
      - both tests passed, in 11,173 ns of simulated time (about 6,000

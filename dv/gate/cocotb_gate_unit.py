@@ -8,6 +8,12 @@ from cocotb.triggers import ClockCycles, Timer
 
 CLOCK_PS = 1876
 
+# Payload outputs fed by registers without reset. Each has its own valid
+# output, which is checked.
+PAYLOAD_OUTPUTS = {
+    "lrc_order": {"write_request", "read_request", "cpl_release"},
+}
+
 
 def unknown_bits(signal):
     return sum(bit in "xzXZ" for bit in str(signal.value))
@@ -42,4 +48,8 @@ async def reset_known(dut):
     await ClockCycles(dut.clk, 4)
     unknown = unknown_outputs(dut, ports)
     dut._log.info(f"{total - sum(unknown.values())} of {total} output bits known after reset")
+    payload = PAYLOAD_OUTPUTS.get(dut._name, set())
+    if unknown.keys() & payload:
+        dut._log.info(f"payload outputs without reset: { {n: unknown[n] for n in unknown.keys() & payload} }")
+    unknown = {name: count for name, count in unknown.items() if name not in payload}
     assert not unknown, f"unknown output bits after reset: {unknown}"
