@@ -285,6 +285,9 @@ Runs
   repair, when the move was found to add the new delays beside the old ones
   instead of replacing them. Setup repair after the clock tree had reached
   -57.3 ps on the APB write paths and did not improve further.
+- ``lrc_regs``, resumed after placement with the move fixed: stopped by hand
+  early in setup repair after the clock tree, to give the machine to the
+  smaller units first. A further resumed run is queued after ``lrc_order``.
 - ``lrc_cfg`` and ``lrc_err``: finished, in the table.
 - ``lrc_order``: started after ``lrc_err``, not finished when these notes
   were written.
@@ -294,8 +297,8 @@ paths, from ``apb_req`` to the bridge registers (``msi_base``, ``window_base``,
 ``window_limit``, ``window_target``): -174.6 ps after detailed placement. The
 input arrives half a cycle late, and the address decode and the write
 enables then fan out to the registers spread over the core, with about
-1.08 ns of logic, buffers and wire. About 1,500 endpoints fail. In synthesis, without wires, the same
-path had 338.2 ps to spare. Because ``apb_req`` is an input of the full
+1.08 ns of logic, buffers and wire. About 1,500 endpoints fail. In
+synthesis, without wires, the same path had 338.2 ps to spare. Because ``apb_req`` is an input of the full
 design too, this is a real failure, which the RTL must fix, for example by
 registering the APB request before the decode.
 
