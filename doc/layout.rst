@@ -289,8 +289,10 @@ Runs
   early in setup repair after the clock tree, to give the machine to the
   smaller units first. A further resumed run is queued after ``lrc_order``.
 - ``lrc_cfg`` and ``lrc_err``: finished, in the table.
-- ``lrc_order``: started after ``lrc_err``, not finished when these notes
-  were written.
+- ``lrc_order``: started after ``lrc_err`` and still in global routing when
+  these notes were written. After the clock tree step its worst setup slack
+  was -906.0 ps, on the port path from ``arrival`` to ``arrival_stamp``
+  (-798.4 ps in synthesis), and its worst hold slack -44.0 ps.
 
 In both ``lrc_regs`` runs that were placed, setup fails on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``, ``window_base``,
