@@ -285,17 +285,22 @@ Runs
   repair, when the move was found to add the new delays beside the old ones
   instead of replacing them. Setup repair after the clock tree had reached
   -57.3 ps on the APB write paths and did not improve further.
+- ``lrc_regs``, resumed after placement with the move fixed: stopped by hand
+  early in setup repair after the clock tree, to give the machine to the
+  smaller units first. A further resumed run is queued after ``lrc_order``.
 - ``lrc_cfg`` and ``lrc_err``: finished, in the table.
-- ``lrc_order``: started after ``lrc_err``, not finished when these notes
-  were written.
+- ``lrc_order``: started after ``lrc_err`` and still in global routing when
+  these notes were written. After the clock tree step its worst setup slack
+  was -906.0 ps, on the port path from ``arrival`` to ``arrival_stamp``
+  (-798.4 ps in synthesis), and its worst hold slack -44.0 ps.
 
 In both ``lrc_regs`` runs that were placed, setup fails on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``, ``window_base``,
 ``window_limit``, ``window_target``): -174.6 ps after detailed placement. The
 input arrives half a cycle late, and the address decode and the write
 enables then fan out to the registers spread over the core, with about
-1.08 ns of logic, buffers and wire. About 1,500 endpoints fail. In synthesis, without wires, the same
-path had 338.2 ps to spare. Because ``apb_req`` is an input of the full
+1.08 ns of logic, buffers and wire. About 1,500 endpoints fail. In
+synthesis, without wires, the same path had 338.2 ps to spare. Because ``apb_req`` is an input of the full
 design too, this is a real failure, which the RTL must fix, for example by
 registering the APB request before the decode.
 
@@ -332,6 +337,9 @@ slang packs it. ``dv/gate/cocotb_gate.py`` has two tests:
 ``LRC_GATE_UNIT=lrc_regs make gate`` checks one unit netlist alone: every
 input is held at zero, the test first shows that outputs are unknown before
 reset, and then that every output bit is known after 16 cycles of reset.
+Outputs that carry a payload from registers without reset, next to a valid
+output of their own, are exempt and listed in ``dv/gate/cocotb_gate_unit.py``
+(``write_request``, ``read_request`` and ``cpl_release`` of ``lrc_order``).
 ``python dv/gate/gate_runner.py --rtl`` runs the tests of
 ``cocotb_gate.py`` on the RTL in Verilator, to check the tests themselves.
 
@@ -363,6 +371,11 @@ Gate-level runs
        ``build/syn``
      - passed: 41 of 44 output bits unknown before reset, every bit known
        after it
+   * - ``LRC_GATE_UNIT=lrc_order make gate``
+     - ``lrc_order`` from the synthesis step of its layout run, copied to
+       ``build/syn``
+     - passed: 659 of 688 output bits unknown before reset, all known after
+       it but the 646 bits of the three exempt payload outputs
    * - ``python dv/gate/gate_runner.py --rtl``
      - none, the RTL in Verilator
      - both tests passed, in 11,173 ns of simulated time (about 6,000
