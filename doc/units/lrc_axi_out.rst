@@ -260,6 +260,10 @@ complete chunk, so at 256-byte writes the two gaps fall together.
 We cap posted payload at 256 bytes even when MPS is larger. The fill buffer then
 needs four beats, and 256-byte TLPs already carry the posted throughput target.
 
+The unit does not check the AXI rule that an INCR burst never crosses 4 KB.
+Only the low 12 bits of the beat address advance, so the beats of such a burst
+that lie past the page are written from the start of the same page.
+
 The done event for a posted write is raised with the P handshake of its last
 TLP, and lrc_tag_tracker turns it into an early B. A write whose strobes are all
 zero makes no TLP and is done at once. Misses, dropped ECAM writes and refused
@@ -308,3 +312,9 @@ writes of up to 256 beats accepted right behind it, and checks that every B is
 SLVERR within the timeout plus 64. ``test_queued_writes_healthy`` queues
 writes of up to 256 beats back to back with posted credits free at a timeout
 of 1,500 and checks that ``write_stalled`` never rises.
+
+``cocotb_outbound_narrow`` sends single INCR writes of 16-, 32- and 64-byte
+beats, 4 KB and shorter, aligned and unaligned, with and without strobe gaps,
+at MPS 128 and 256 bytes. Every MWr is compared field by field (format,
+length, address, byte enables, requester ID and enabled payload bytes) with
+TLPs the test derives from the chunk and run rules above.

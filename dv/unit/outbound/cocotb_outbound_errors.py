@@ -377,7 +377,7 @@ async def test_write_deadline_budget(dut):
         tb.p_ready_rate = 0.0
         address = MEM32 + 0x70_0000 + 0x1000 * case
         start = len(tb.b_log)
-        tb.write(address, tb.random_write_beats(address, beats, size, 1), 3)
+        tb.write(address, tb.random_write_beats(address, beats, size, 1), 3, size)
         # a one-beat write queued behind it on another ID
         tb.write(address + 0x800, tb.random_write_beats(address + 0x800, 1, 6, 1), 4)
         stalled = await contain_at_stall(tb, timeout + 200)

@@ -61,10 +61,10 @@ async def test_queued_write_deadline(dut):
         start = len(tb.b_log)
         address = MEM32 + 0x74_0000 + 0x8000 * case
         beats, size = stalled_burst
-        tb.write(address, tb.random_write_beats(address, beats, size, 1), 3)
+        tb.write(address, tb.random_write_beats(address, beats, size, 1), 3, size)
         for n, (beats, size) in enumerate(queued):
             queued_address = address + 0x1000 * (n + 1)
-            tb.write(queued_address, tb.random_write_beats(queued_address, beats, size, 1), 4 + n)
+            tb.write(queued_address, tb.random_write_beats(queued_address, beats, size, 1), 4 + n, size)
         stalled = await contain_at_stall(tb, timeout + 200)
         tb.check(stalled is not None, f"case {case}: no stalled write reported")
         await tb.drain_all(2 * timeout)
@@ -90,7 +90,7 @@ async def test_queued_writes_healthy(dut):
         start = len(tb.b_log)
         for n, (beats, size) in enumerate(bursts):
             address = MEM32 + 0x78_0000 + 0x1000 * (4 * case + n)
-            tb.write(address, tb.random_write_beats(address, beats, size, 1), n % 4)
+            tb.write(address, tb.random_write_beats(address, beats, size, 1), n % 4, size)
         for _ in range(4 * timeout):
             await RisingEdge(dut.clk)
             stalls += int(dut.u_tag_tracker.write_stalled.value)

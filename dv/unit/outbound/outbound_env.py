@@ -415,6 +415,10 @@ class Tb:
             size = int(dut.s_axi_awsize.value)
             burst = int(dut.s_axi_awburst.value)
             ident = int(dut.s_axi_awid.value)
+            if burst == 1:
+                # AXI forbids an INCR burst across 4 KB, so one here is a testbench fault
+                end = (address & ~((1 << size) - 1)) + (beats << size) - 1
+                self.check(address >> 12 == end >> 12, f"AW {address:#x} of {beats} x {1 << size} bytes crosses 4 KB")
             resp = self.model.write_resp(address, beats, size)
             self.expected_b[ident].append({"cycle": self.cycle, "resp": resp})
             self.write_queue.append({"address": address, "beats": beats, "size": size, "burst": burst,
