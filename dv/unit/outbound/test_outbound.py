@@ -17,6 +17,7 @@ FILES = ["lrc_pkg.sv", "common/lrc_reset_seen.sv", "common/lrc_fifo.sv", "common
     "cocotb_outbound_answer",
     "cocotb_outbound_read_write",
     "cocotb_outbound_tags",
+    "cocotb_outbound_read_write", "cocotb_outbound_narrow",
     pytest.param("cocotb_outbound_known", marks=pytest.mark.xfail(
         reason="a released copy of a piece for a freed and reused tag of the same shape is taken as its data",
         strict=False)),
