@@ -12,7 +12,8 @@ Source files are listed in ``rtl/outbound/outbound.f``:
 
 - ``lrc_tag_tracker.sv``: time base, deadline offset, AXI response and status.
 - ``lrc_tag_table.sv``: tag pools, completion checks, releases, quarantine, ring accounting.
-- ``lrc_tag_order.sv``: read ticket slots, tag lists, oldest-ready pick, expiry reports and the tag walk, first-beat ring lines.
+- ``lrc_tag_order.sv``: read ticket slots, tag lists, oldest-ready pick, first-beat ring lines.
+- ``lrc_tag_order_expiry.sv``: expiry reports and the tag walk of the read slots.
 - ``lrc_tag_read.sv``: read answer engine, joins the slots, the planner and the output, shares the timeout port.
 - ``lrc_tag_read_plan.sv``: beat planner, tag decisions, ring reads, direct load from a release.
 - ``lrc_tag_read_out.sv``: flight queue, beat assembly, bad ring lines, R output and beat credits.
@@ -265,6 +266,15 @@ taken, so the planner decides the first beat in the cycle after the load, and
 expired one-beat reads leave one per cycle. When the planner gives up a
 waiting ticket for the ready pick, the pick is held for one more cycle and
 then dropped as busy.
+
+A ticket behind another of its own ID is not a first-of-ID candidate until
+that ticket leaves, which would put it three cycles behind any read that turns
+ready meanwhile. So while a ready ticket is in the planner, its same-ID
+successor (taken from the ID list one cycle earlier) also joins the ready
+candidates. When the successor wins the pick it is held there and offered in
+the cycle its predecessor retires, and the planner loads it without a gap. An
+older read that waited behind its own ID is therefore not passed by a younger
+read that turned ready during the pick.
 
 The planner takes the oldest ready ticket. With none ready it holds the
 oldest first-of-ID ticket. A held ticket that has not planned a beat gives
@@ -765,6 +775,8 @@ Python model of the rules above.
      - 4 KB reads whose upper half is answered after the timeout, among live reads of 1 to 64 beats, RREADY low half the time, so the tags run out and freed tags are taken again at once while reads expire with the planner inside them. Live reads get their data, one report per expiring read, the quarantine empty at the end, and the assertion that the walk only times out tags of the slot it walks holds
    * - ``test_completion_to_r_one_line``
      - the release-to-RVALID table above: 300 pairs of reads on IDs 0 and 1, at most 3 cycles where the first beat is on one ring line and at most 4 where it spans two
+   * - ``test_timeout_storm_73``, ``test_timeout_storm_95``
+     - the first half of ``test_timeout_storm`` on two more seeds, where an older read waiting behind its own ID was passed by a younger 64-beat read. Every answer SLVERR within the timeout (3,000) plus 64
 
 Every test that ends before the timeout can pass also checks that no
 ``ERR_CPL_TIMEOUT`` was raised. B order within an ID is checked through the

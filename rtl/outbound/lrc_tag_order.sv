@@ -104,10 +104,10 @@ module lrc_tag_order
   logic [SLOTS-1:0][31:0] deadline;
   logic [SLOTS-1:0] all_taken;
   logic [6:0] first_lower[SLOTS];  // first byte inside its 128-byte block
-  logic [8:0] taken[SLOTS];
-  logic [8:0] real_pieces[SLOTS];
+  logic [SLOTS-1:0][8:0] taken;
+  logic [SLOTS-1:0][8:0] real_pieces;
   logic [8:0] open_tags[SLOTS];
-  tag_t first_tag[SLOTS];
+  tag_t [SLOTS-1:0] first_tag;
   slot_t tail;
   logic accept;
   logic [9:0] early;
@@ -120,6 +120,8 @@ module lrc_tag_order
   slot_t pick_slot;
   logic walk_act;  // the walker times out walk_tag this cycle
   tag_t walk_tag;
+  logic busy_has_next;  // retire_slot is busy_slot, so these follow the planner
+  slot_t busy_next;
 
   assign accept = ticket_valid && ticket_ready;
   assign empty  = live == '0;
@@ -146,11 +148,8 @@ module lrc_tag_order
       .in_slot        (tail),
       .out_valid      (retire_valid),
       .out_slot       (retire_slot),
-      // verilator lint_off PINCONNECTEMPTY
-      // the successor is only needed by the write answers
-      .out_has_next   (),
-      .out_next       (),
-      // verilator lint_on PINCONNECTEMPTY
+      .out_has_next   (busy_has_next),
+      .out_next       (busy_next),
       .live           (live),
       .head           (head),
       .expired        (expired),
@@ -176,7 +175,7 @@ module lrc_tag_order
   logic  [         8:0] sum_beats;
   logic                 take_real;
 
-  tag_t                 next_tag                                    [NUM_TAGS];
+  tag_t  [NUM_TAGS-1:0] next_tag;
   slot_t                tag_slot                                    [NUM_TAGS];
   logic  [NUM_TAGS-1:0] owned;  // the tag counts against its ticket
 
@@ -315,10 +314,18 @@ module lrc_tag_order
   // that the planner cannot take yet holds the last two steps. The next ready
   // slot therefore follows without a gap, so expired reads are loaded as fast
   // as the planner finishes them.
+  //
+  // The same-ID successor of a ready request in the planner joins the ready
+  // candidates before it becomes a head. If it is picked, it is held and
+  // offered only in the cycle its predecessor retires. Otherwise an older read
+  // held behind its own ID would enter the pick three cycles late, and a younger
+  // ready read could be loaded ahead of it.
   logic [SLOTS-1:0] idle_heads;
+  logic [SLOTS-1:0] behind;  // successor of a ready planner request, a cycle old
   logic [SLOTS-1:0] ready_first;
   logic [SLOTS-1:0] head_first;
   logic [SLOTS-1:0] picked;  // ready slots in the last step or in the planner
+  logic             pick_behind;
   logic             offer_taken;
   logic             hold;
 
@@ -328,6 +335,19 @@ module lrc_tag_order
       idle_heads[busy_slot] = 1'b0;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      behind <= '0;
+    end else begin
+      behind <= '0;
+      if (busy_valid && busy_has_next && busy_ready && !retire_valid) begin
+        behind[busy_next] <= 1'b1;
+      end
+    end
+  end
+
+  assign pick_behind = pick_valid && behind[pick_slot];
 
   always_comb begin
     picked = ready_first;
@@ -346,7 +366,7 @@ module lrc_tag_order
   // has not started. That is not seen here, so the offer is held one cycle
   // longer and dropped as busy.
   assign offer_taken = offer_valid && (!busy_valid || retire_valid);
-  assign hold = offer_valid && offer_ready && !offer_taken;
+  assign hold = offer_ready && (offer_valid ? !offer_taken : pick_behind);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,7 +374,7 @@ module lrc_tag_order
       ready_first <= '0;
       head_first  <= '0;
     end else begin
-      candidates[0] <= idle_heads & ready;
+      candidates[0] <= (idle_heads | behind) & ready;
       candidates[1] <= idle_heads;
       if (!hold || ready_first == '0) begin
         ready_first <= oldest[0];
@@ -401,135 +421,56 @@ module lrc_tag_order
   // ===========================================================================
   // EXPIRY
   // ===========================================================================
-  // An expired ticket whose tags are not all complete is reported to lrc_err
-  // at once, one per cycle, whatever the planner is doing. Its tags are timed
-  // out by a walk along its piece chain, one piece per cycle, which can start
-  // in the cycle of the report.
-  logic  [SLOTS-1:0] due;
+  logic  [SLOTS-1:0] settled;
   logic  [SLOTS-1:0] reported;
-  logic  [SLOTS-1:0] walked;
-  logic  [SLOTS-1:0] walk_wanted;
-  logic              due_found;
-  slot_t             due_slot;
-  logic              wanted_found;
-  slot_t             wanted_slot;
-  logic              walk_active;
   slot_t             walk_slot;
 
   always_comb begin
-    due_found    = 1'b0;
-    due_slot     = '0;
-    wanted_found = 1'b0;
-    wanted_slot  = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      due[s] = live[s] && from_tags[s] && expired[s] && !reported[s] && !drain_active &&
-               !(all_taken[s] && open_tags[s] == '0);
-      walk_wanted[s] = live[s] && (reported[s] || due[s]) && !walked[s] &&
-                       !(walk_active && walk_slot == slot_t'(s));
-    end
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (due[s]) begin
-        due_found = 1'b1;
-        due_slot  = slot_t'(s);
-      end
-      if (walk_wanted[s]) begin
-        wanted_found = 1'b1;
-        wanted_slot  = slot_t'(s);
-      end
+      settled[s] = all_taken[s] && open_tags[s] == '0;
     end
   end
 
-  // WALK
-  // A piece belongs to the walker unless the planner decided it already. The
-  // planner learns from busy_walked which pieces the walker took. A walk that
-  // finds itself behind the planner continues from the planner's own piece
-  // and tags, because tags the planner has passed may be free and taken again,
-  // which rewrites their links.
-  logic [8:0] walk_index;
-  logic       walk_tag_valid;
-  tag_t       walk_prev;
-  logic       walk_taken;
-  logic       walk_real;
-  logic       walk_planner;
-  logic       walk_advance;
-  logic       walk_end;
-  logic       walk_next;
-
-  assign walk_taken = walk_index < taken[walk_slot];
-  assign walk_real = walk_index < real_pieces[walk_slot];
-  assign walk_planner = busy_valid && busy_slot == walk_slot &&
-                        (walk_index < busy_piece || (walk_index == busy_piece && busy_decided));
-  assign walk_act = walk_active && walk_real && walk_tag_valid && owned[walk_tag] && !walk_planner;
-  assign walk_advance = walk_active && walk_taken && (!walk_real || walk_tag_valid);
-  assign walk_end     = all_taken[walk_slot] &&
-                        (walk_advance ? walk_index + 9'd1 >= taken[walk_slot] : !walk_taken);
-  assign walk_next = !walk_active || walk_end || (retire_valid && retire_slot == walk_slot);
-  assign walk_abandon = walk_active && !walk_taken && !all_taken[walk_slot];
-
-  assign busy_walked = busy_valid && (walked[busy_slot] ||
-                       (walk_active && walk_slot == busy_slot &&
-                        (busy_piece < walk_index || (walk_act && busy_piece == walk_index))));
-
-  // The planner waits while the walk sits on its piece, so that it never
-  // decides a piece from a link the walk may have seen rewritten.
-  assign busy_walk_wait = busy_valid && walk_active && walk_slot == busy_slot &&
-                          busy_piece == walk_index && !walk_act && !busy_decided;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_valid       <= 1'b0;
-      reported           <= '0;
-      walked             <= '0;
-      walk_active        <= 1'b0;
-      walk_slot          <= '0;
-      walk_index         <= '0;
-      walk_tag_valid     <= 1'b0;
-      walk_tag           <= '0;
-      walk_prev          <= '0;
-      walk_timeout_valid <= 1'b0;
-      walk_timeout_tag   <= '0;
-    end else begin
-      report_valid <= due_found;
-      if (due_found) begin
-        reported[due_slot] <= 1'b1;
-      end
-
-      walk_timeout_valid <= walk_act;
-      if (walk_act) begin
-        walk_timeout_tag <= walk_tag;
-      end
-      if (walk_active && walk_end) begin
-        walked[walk_slot] <= 1'b1;
-      end
-      if (walk_next) begin
-        walk_active    <= wanted_found;
-        walk_slot      <= wanted_slot;
-        walk_index     <= '0;
-        walk_tag_valid <= real_pieces[wanted_slot] != '0;
-        walk_tag       <= first_tag[wanted_slot];
-      end else if (walk_planner) begin
-        walk_index     <= busy_decided ? busy_piece + 9'd1 : busy_piece;
-        walk_prev      <= link_from;
-        walk_tag       <= busy_decided ? busy_look_tag : link_from;
-        walk_tag_valid <= busy_decided ? busy_look_valid : busy_cur_valid;
-      end else if (walk_advance) begin
-        walk_index <= walk_index + 9'd1;
-        if (walk_real) begin
-          walk_prev <= walk_tag;
-        end
-        walk_tag_valid <= walk_real && walk_index + 9'd1 < real_pieces[walk_slot];
-        walk_tag       <= next_tag[walk_tag];
-      end else if (!walk_tag_valid && walk_real) begin
-        walk_tag_valid <= 1'b1;
-        walk_tag       <= (walk_index == '0) ? first_tag[walk_slot] : next_tag[walk_prev];
-      end
-
-      if (accept) begin
-        reported[tail] <= 1'b0;
-        walked[tail]   <= 1'b0;
-      end
-    end
-  end
+  lrc_tag_order_expiry #(
+      .CFG  (CFG),
+      .SLOTS(SLOTS)
+  ) u_expiry (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .drain_active      (drain_active),
+      .accept            (accept),
+      .tail              (tail),
+      .live              (live),
+      .from_tags         (from_tags),
+      .expired           (expired),
+      .all_taken         (all_taken),
+      .settled           (settled),
+      .taken             (taken),
+      .real_pieces       (real_pieces),
+      .first_tag         (first_tag),
+      .next_tag          (next_tag),
+      .owned             (owned),
+      .busy_valid        (busy_valid),
+      .busy_slot         (busy_slot),
+      .busy_piece        (busy_piece),
+      .busy_decided      (busy_decided),
+      .busy_cur_valid    (busy_cur_valid),
+      .busy_look_valid   (busy_look_valid),
+      .busy_look_tag     (busy_look_tag),
+      .link_from         (link_from),
+      .retire_valid      (retire_valid),
+      .retire_slot       (retire_slot),
+      .busy_walked       (busy_walked),
+      .busy_walk_wait    (busy_walk_wait),
+      .reported          (reported),
+      .report_valid      (report_valid),
+      .walk_act          (walk_act),
+      .walk_tag          (walk_tag),
+      .walk_slot         (walk_slot),
+      .walk_timeout_valid(walk_timeout_valid),
+      .walk_timeout_tag  (walk_timeout_tag),
+      .walk_abandon      (walk_abandon)
+  );
 
   // ===========================================================================
   // FIRST BEAT AT THE RELEASE
@@ -685,7 +626,7 @@ module lrc_tag_order
 
   // The pick is a few cycles old, so it is checked again against the slot.
   assign offer_slot = pick_slot;
-  assign offer_valid    = pick_valid && head[pick_slot] && !direct_q &&
+  assign offer_valid    = pick_valid && (head[pick_slot] || (pick_behind && retire_valid)) && !direct_q &&
                           !(busy_valid && busy_slot == pick_slot) &&
                           !(retire_valid && retire_slot == pick_slot);
   assign offer_ready = pick_ready && ready[pick_slot];
@@ -742,9 +683,9 @@ module lrc_tag_order
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       walk_act |-> owned[walk_tag] && tag_slot[walk_tag] == walk_slot);
 
-  // one report per expired slot, and only for a slot answered from tags
+  // a successor is held only while it waits behind the planner
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      due_found |-> live[due_slot] && from_tags[due_slot] && !reported[due_slot]);
+      pick_behind |-> busy_valid && !head[pick_slot]);
 `endif
 
 endmodule

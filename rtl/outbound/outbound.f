@@ -8,6 +8,7 @@ lrc_axi_out_park.sv
 lrc_axi_out.sv
 lrc_id_order.sv
 lrc_tag_table.sv
+lrc_tag_order_expiry.sv
 lrc_tag_order.sv
 lrc_tag_read_plan.sv
 lrc_tag_read_out.sv

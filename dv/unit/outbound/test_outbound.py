@@ -16,9 +16,7 @@ FILES = ["lrc_pkg.sv", "common/lrc_reset_seen.sv", "common/lrc_fifo.sv", "common
     "cocotb_outbound", "cocotb_outbound_errors", "cocotb_outbound_replay", "cocotb_outbound_order",
     "cocotb_outbound_answer",
     "cocotb_outbound_read_write",
-    pytest.param("cocotb_outbound_storm", marks=pytest.mark.xfail(
-        reason="an older read held behind its own ID enters the read pick late and a younger ready read passes it",
-        strict=False)),
+    "cocotb_outbound_storm",
     pytest.param("cocotb_outbound_known", marks=pytest.mark.xfail(
         reason="a released copy of a piece for a freed and reused tag of the same shape is taken as its data",
         strict=False)),
