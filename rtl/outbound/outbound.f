@@ -12,6 +12,7 @@ lrc_tag_table_lookup.sv
 lrc_tag_table_release.sv
 lrc_tag_table_records.sv
 lrc_tag_table.sv
+lrc_tag_order_expiry.sv
 lrc_tag_order.sv
 lrc_tag_read_plan.sv
 lrc_tag_read_out.sv
