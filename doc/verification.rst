@@ -683,10 +683,22 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - Kind
      - Reason or status
    * - KI-2
-     - The pnr target is not built, and the gate-level check of the
-       synthesized netlist in Icarus is not run.
+     - No unit is laid out clean at 1.876 ns, and the gate-level check has run
+       only on single unit netlists. ``lrc_cfg`` and ``lrc_err`` route with no
+       unrouted net and no router DRC violation and meet setup and hold between
+       registers, but fail at their ports (setup -303.1 and -219.7 ps, hold -12.5
+       and -61.1 ps). ``lrc_regs`` misses setup on its APB write paths from
+       ``apb_req`` (-174.6 ps after placement) and did not finish. ``lrc_order``
+       did not finish, and ``lrc_dl_rx`` and the large units were not laid out. The
+       two-level block scheme has not run. ``make gate`` passed its reset check on
+       the ``lrc_regs``, ``lrc_cfg``, ``lrc_err`` and ``lrc_order`` netlists alone
+       and has not run on the full design.
      - not built
-     - Both belong to a release, outside the per-landing CI.
+     - The layouts ran with ``make pnr`` on the sources before the unit port
+       registers of this round, so the port figures of ``lrc_cfg`` and ``lrc_err``
+       are from the old ports. The full design needs every unit netlist of one
+       ``make synth``, which has not been done. Figures and runs are in the layout
+       notes.
    * - KI-4
      - ``lrc_tx_tl`` takes 5 cycles, not 2, for a DMA read completion
        (``dma_completion_latency``).
@@ -796,28 +808,36 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        7 DWs per TLP the replay induction step gave no answer in 10 minutes. The
        Verilator runs of the same properties and the unit tests cover the rest.
    * - KI-29
-     - ``make synth`` has not completed ``lrc_tag_tracker``, so the tag
-       tracker has no timing or area figure and the full design has not been
-       timed from unit netlists of one version of the sources. The other ten
-       units are synthesized from one version and are in the synthesis notes.
+     - ``lrc_tag_tracker`` misses 1.876 ns by 548.3 ps register to register
+       (55 levels, from the expiry walk slot of ``lrc_tag_order_expiry`` through
+       the planner's query tag to the 256:1 selections of ``lrc_tag_table``) and by
+       1,481.7 ps at its ports (``cpl_release`` to ``cpl_ring_read``). The full design
+       has not been timed from unit netlists of one version of the sources.
      - target miss
-     - ABC ran for more than 50 minutes on the reworked tracker without
-       finishing, and an earlier run was stopped after 98 minutes. The flat
-       run does not finish either (782,009 generic gates in one ABC call).
+     - Two attempts on the table side brought its own paths from -1,040.8 to
+       -337.1 ps (quarantine count from the timeout slots, release decisions per
+       tag). The remaining paths run through the answer planner, which forms
+       ``r_query_tag`` in the cycle from its slot, the walk or the release, as the
+       3-cycle release to RVALID path asks. The tracker is synthesized with its
+       hierarchy kept (``SYNTH_HIERARCHICAL``) in about 20 minutes. The same-ID
+       hand-over of the pick was added after this run and is not timed.
    * - KI-30
-     - Combinational paths from a unit input to a unit output, or to a
-       register through more than about twenty levels, fail in the unit's own run
-       under the half-cycle port budgets. Examples are ``lrc_rx_tl`` ``rx_valid`` to
-       ``cpl_lookup`` (22 levels), ``drain`` to the ring read-ready signals (19 to
-       21), ``lrc_order`` ``arrival`` to ``arrival_stamp`` (18), ``lrc_dl_tx``
-       ``drain`` to ``u_buffer.loaded`` (25) and ``settings`` to
-       ``u_replay.timer_count`` (26), and ``drain`` to the ready outputs of
-       ``lrc_tx_tl``, ``lrc_axi_in`` and ``lrc_axi_out``.
+     - Three unit port paths miss 1.876 ns in their unit's own run under the SDC's
+       port budgets. ``lrc_order`` misses by 601.4 ps on the arrivals from
+       ``lrc_rx_tl`` to its stamps and requester ID table. ``lrc_tx_tl`` misses by
+       147.7 ps from ``p_tlp`` of ``lrc_axi_out`` to its head qualification.
+       ``lrc_axi_out`` keeps five port-to-port control paths (``ar.len`` to
+       ``ar_ready`` -354.3 ps, the tag take handshakes -309.9 and -189.6 ps,
+       ``p_ready`` to ``write_done_valid`` -132.6 ps, ``park_expire`` -35.5 ps).
+       ``lrc_dl_tx`` meets by 2.0 ps and ``lrc_rx_tl`` by 7.0 ps before placement.
      - target miss
-     - ``make synth`` judges them in the full design, where the unit ports are
-       internal nets. A layout unit by unit with the same SDC would fail on them
-       unless ``drain`` and the completion lookup are registered, which moves drain
-       timing between units and costs a cycle on the completion path.
+     - The arrivals leave ``lrc_rx_tl`` only after the ring room check and are
+       stamped in the same cycle, which does not fit one cycle in the full design
+       either. Arrivals known before that check would close it. ``p_tlp`` is formed
+       from the emit registers through a mux, so its split needs the arrival time
+       of ``lrc_axi_out``. The ``ar_ready`` path follows the AR pacing rule, which
+       reads the offered length. The take and done handshakes need a change of the
+       protocol between ``lrc_axi_out`` and the tag tracker.
    * - KI-34
      - A fresh TLP of more than two input beats reaches ``link_tx`` one cycle
        later per beat past the second, and ``lrc_dl_tx`` grew by about 35 % in
@@ -873,13 +893,20 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - allowed
      - The error is a one-cycle pulse per beat.
    * - KI-45
-     - ``lrc_tag_order`` and ``lrc_tag_read`` changed after the timing work for
-       faster timeout answers and the ticket register file, and their new paths
-       (the pick hold into the register file read enable, the bypass mux, the 64:1
-       muxes of the first tag and expiry) are not timed.
+     - The expiry walk, the direct load from a release and the same-ID
+       hand-over of the read pick in ``lrc_tag_order`` are on the failing paths of
+       KI-29 or have not been timed.
      - target miss
-     - The ``lrc_tag_tracker`` run has not finished (KI-29).
-
+     - See KI-29.
+   * - KI-46
+     - In a timeout storm the worst read answer leaves 3,063 cycles after its
+       AR at a timeout of 3,000, one cycle inside the bound (``test_timeout_storm``
+       seeds, 60 to 99 checked). An older read can still be passed by a younger one
+       when it turns ready while the younger is in the later pick steps, or while it
+       waits behind a same-ID read in the planner that is not ready yet.
+     - defect
+     - Found by reasoning after the same-ID hand-over fixed the two failing seeds
+       (73 and 95). No test shows a miss of the bound.
    * - KI-47
      - A completion released between the timeout report of its read and the
        timeout of its tag by the expiry walk is accepted without an unexpected
@@ -913,6 +940,20 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        ends such drains with a link reset. ``lrc_err`` ends every drain with a link
        reset, so it cannot happen in the block. Moving the ring's write position
        back to the start of the cut TLP would close it. Not tested.
+
+   * - KI-51
+     - ``lrc_axi_out`` does not check that an INCR write stays inside its 4 KB
+       page. Beats past the page are written from the start of the same page.
+     - protocol limit
+     - AXI forbids such a burst, so only a faulty host sends one. The unit
+       testbench now fails any test that sends it. The read path was not examined.
+   * - KI-52
+     - Several outbound unit tests drive W strobes outside the active byte lanes
+       of narrow beats (ECAM writes, for example strobe 0xffffffff at 0x70100020),
+       and the testbench does not check for it.
+     - verification limit
+     - Found while writing the narrow write test. The AXI rule for narrow beats is
+       not checked by the bus model.
 
 Not covered
 -----------
