@@ -238,8 +238,15 @@ units of this round (``lrc_axi_in``, ``lrc_dl_tx``, ``lrc_tx_tl``,
 ``syn/timing.tcl`` under the unit port budgets. The times are wall-clock
 minutes on a shared machine. The ``lrc_rx_tl`` run stopped after its netlist,
 in the flow step that reads the SDC, on an earlier version of the SDC, and its
-netlist was then timed with ``syn/timing.tcl``. ``lrc_axi_out`` keeps the
-figures of the previous round, from earlier sources and the earlier SDC.
+netlist was then timed with ``syn/timing.tcl``. ``lrc_tag_tracker``,
+``lrc_axi_out``, ``lrc_tx_tl`` and ``lrc_order`` were then run again with
+``LRC_SYNTH_ONLY`` from one later version of the sources, with the rework of
+the tracker storage, the answer engine and the read path of ``lrc_axi_out``
+merged, and the final SDC. The same-ID hand-over of the read pick in
+``lrc_tag_order`` came after that run and is not in the tracker's figures.
+The ``lrc_tag_tracker`` storage rework alone, before the answer engine
+changes were merged, reached -337.1 ps register to register (49 levels,
+``u_read.req_slot`` to ``u_table.u_release.query_released``).
 
 .. list-table::
    :header-rows: 1
@@ -290,23 +297,23 @@ figures of the previous round, from earlier sources and the earlier SDC.
      - 43
      - met
    * - ``lrc_tag_tracker``
-     - 291,631
-     - 44,115.8
-     - -1,387.1
-     - -5,532,223.5
-     - 14,631
-     - -337.1
-     - 17
+     - 320,551
+     - 47,517.2
+     - -1,481.7
+     - -5,273,861.9
+     - 14,525
+     - -548.3
+     - 20
      - missed
    * - ``lrc_axi_out``
-     - 77,032
-     - 10,191.1
-     - -1,271.0
-     - -70,315.9
-     - 464
-     - -359.3
+     - 79,126
+     - 10,555.9
+     - -354.3
+     - -1,021.8
      - 5
-     - missed (earlier SDC)
+     - 467.0
+     - 4
+     - ports only
    * - ``lrc_dl_rx``
      - 63,056
      - 8,765.1
@@ -461,25 +468,25 @@ with bit indices dropped.
      - ``write_rollback``
      - ``u_cpl_ring.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/addr_in``
    * - ``lrc_tag_tracker``
-     - -1,387.1
-     - 34
+     - -1,481.7
+     - 35
      - ``cpl_release``
-     - ``write_stalled``
+     - ``cpl_ring_read``
    * - ``lrc_tag_tracker`` (register)
-     - -337.1
-     - 49
-     - ``u_read.req_slot``
+     - -548.3
+     - 55
+     - ``u_read.u_order.walk_slot``
      - ``u_table.u_release.query_released``
    * - ``lrc_axi_out``
-     - -1,271.0
-     - 44
-     - ``u_read.gen_beats``
-     - ``cfg_request``
+     - -354.3
+     - 9
+     - ``s_axi_req`` (AR length)
+     - ``ar_ready``
    * - ``lrc_axi_out`` (register)
-     - -359.3
-     - 44
-     - ``u_read.gen_beats``
-     - ``u_read.tlp``
+     - 467.0
+     - 30
+     - ``u_write.emit_remaining``
+     - ``u_write.run_last_be``
    * - ``lrc_dl_rx``
      - 180.8
      - 3
