@@ -375,7 +375,9 @@ class Tb:
             burst = int(dut.s_axi_arburst.value)
             ident = int(dut.s_axi_arid.value)
             expect = self.model.read_beats(address, beats, size, burst)
-            self.expected_r[ident].append({"cycle": self.cycle, "beats": deque(expect), "address": address})
+            self.expected_r[ident].append({"cycle": self.cycle, "beats": deque(expect), "address": address,
+                                           "unordered": self.unordered_writes(),
+                                           "beat_count": beats, "size": size, "burst": burst})
             self.ar_log.append({"cycle": self.cycle, "address": address, "beats": beats, "id": ident})
             self.ar_outstanding += 1
         if dut.s_axi_rvalid.value and not getattr(self, "r_valid_before", 0):
@@ -392,12 +394,13 @@ class Tb:
             if self.expected_r[ident]:
                 request = self.expected_r[ident][0]
                 expect_data, expect_resp = request["beats"].popleft()
+                unordered = self.unordered_bytes(request, expect_data)
                 self.check(resp == expect_resp, f"R resp {resp} expected {expect_resp} id {ident} "
                                                 f"address {request['address']:#x}")
                 if expect_data is not None and resp == expect_resp:
                     for lane, value in expect_data.items():
                         got = (data >> (8 * lane)) & 0xFF
-                        if got != value:
+                        if got != value and got not in unordered.get(lane, ()):
                             self.check(False, f"R data lane {lane} {got:#x} expected {value:#x} "
                                               f"id {ident} address {request['address']:#x}")
                             break
@@ -416,9 +419,10 @@ class Tb:
             burst = int(dut.s_axi_awburst.value)
             ident = int(dut.s_axi_awid.value)
             resp = self.model.write_resp(address, beats, size)
-            self.expected_b[ident].append({"cycle": self.cycle, "resp": resp})
+            written = {}
+            self.expected_b[ident].append({"cycle": self.cycle, "resp": resp, "written": written})
             self.write_queue.append({"address": address, "beats": beats, "size": size, "burst": burst,
-                                     "resp": resp})
+                                     "resp": resp, "written": written})
             self.aw_outstanding += 1
         if dut.s_axi_wvalid.value and dut.s_axi_wready.value:
             self.w_beats.append((int(dut.s_axi_wdata.value), int(dut.s_axi_wstrb.value)))
@@ -448,6 +452,7 @@ class Tb:
                     target = b - write["address"] + translated
                     if kind == MEM:
                         self.reference[target] = value
+                        write["written"][target] = value
                     elif kind == IO:
                         self.ref_io = getattr(self, "ref_io", {})
                         self.ref_io[target] = value
@@ -455,6 +460,26 @@ class Tb:
                         route = ecam_route(translated)
                         self.ref_cfg = getattr(self, "ref_cfg", {})
                         self.ref_cfg[(route, translated & ~3, target & 3)] = value
+
+    def unordered_writes(self):
+        # A read whose AR comes before a write's B is not ordered against that
+        # write, so it can return the old or the written bytes.
+        return [write for queue in self.expected_b.values() for write in queue]
+
+    def unordered_bytes(self, request, beat):
+        address = request["address"]
+        index = request["beat_count"] - len(request["beats"]) - 1
+        kind, translated = window_of(address)
+        if kind != MEM or not beat:
+            return {}
+        waiting = defaultdict(set)
+        for write in request["unordered"]:
+            for target, value in write["written"].items():
+                waiting[target].add(value)
+        a = beat_addresses(address, request["beat_count"], request["size"], request["burst"])[index]
+        lanes, byte_addresses = beat_lanes(a, request["size"])
+        return {lane: waiting[b - address + translated] for lane, b in zip(lanes, byte_addresses)
+                if b - address + translated in waiting}
 
     # -- lrc_tx_tl stand-in ----------------------------------------------------
     def transmit(self):
