@@ -359,7 +359,7 @@ async def test_cpl_timeout_floor(dut):
         assert cycles == (expected if expected else 5_330_000), f"write of {value}: {cycles} cycles"
 
     # a byte write that leaves a small value is raised too
-    await tb.write(regs.CPL_TIMEOUT, 0x00000250)
+    await tb.write(regs.CPL_TIMEOUT, 0x00000450)
     await tb.write(regs.CPL_TIMEOUT, 0x00000000, 0b0010)
     assert await tb.read(regs.CPL_TIMEOUT) == CPL_TIMEOUT_FLOOR
 

@@ -43,12 +43,12 @@ TLP/DLLP link interface on one core clock near 533 MHz on ASAP7.
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | RTL, one module per file, with `.f` file lists (`rtl/lrc.f` is the whole design, `rtl/sim/sim.f` the RAM macro simulation models) |
-| `dv/` | cocotb testbenches: `dv/unit/` per unit, `dv/top/` top level, `dv/env/` link and bus models, `dv/model/` reference model, `dv/formal/` proof harnesses, `dv/coverage/` cover point list and exclusions, `dv/mutants/` mutant table |
-| `doc/` | Specification, interface, registers, unit notes, models, test plan and known issues, coverage, formal, synthesis, design review (reStructuredText) |
+| `dv/` | cocotb testbenches: `dv/unit/` per unit, `dv/top/` top level, `dv/env/` link and bus models, `dv/model/` reference model, `dv/formal/` proof harnesses, `dv/gate/` gate-level checks, `dv/coverage/` cover point list and exclusions, `dv/mutants/` mutant table |
+| `doc/` | Specification, interface, registers, unit notes, models, test plan and known issues, coverage, formal, synthesis, layout, design review (reStructuredText) |
 | `sw/include/` | C register header `lrc_regs.h` |
 | `model/` | Murphi models of the replay protocol, the replay pipeline and containment |
-| `syn/` | Synthesis setup for the OpenROAD flow on ASAP7 |
-| `scripts/` | Lint, elaboration, coverage, formal, synthesis and mutant scripts |
+| `syn/` | Synthesis and layout setup for the OpenROAD flow on ASAP7, one config and one SDC |
+| `scripts/` | Lint, elaboration, coverage, formal, synthesis, layout, gate-level and mutant scripts |
 
 ## Running the checks
 
@@ -69,10 +69,15 @@ and the replay sequencing of `lrc_dl_tx` at reduced sizes) and `make mutants`
 (34 one-line RTL faults, each of which must make its test fail). Verilator 5.052, slang, SymbiYosys and Yosys with
 `read_slang` must be on `PATH`.
 
-`make model` runs the three Murphi models with rumur and `make synth`
+`make model` runs the three Murphi models with rumur, `make synth`
 synthesizes the units one by one with the OpenROAD flow scripts (`FLOW_HOME`)
-and times each unit and the linked full design with OpenSTA. Neither is part
-of `make ci`.
+and times each unit and the linked full design with OpenSTA, `make pnr` lays
+out the units one at a time from the same config and SDC, and `make gate`
+links the unit netlists of `make synth` in Icarus Verilog from unknown state
+and runs a reset check and a smoke test with the top-level testbench. None of
+them is part of `make ci`. The block is far past 40,000 cells, so it is laid
+out unit by unit, and units above about 50,000 cells are meant to go through
+the flow's block abstraction (`doc/layout.rst`).
 
 ## Results
 
