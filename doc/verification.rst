@@ -955,6 +955,14 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - Found while writing the narrow write test. The AXI rule for narrow beats is
        not checked by the bus model.
 
+   * - KI-53
+     - ``make test`` with two jobs has not been timed, so the time of ``.ci/run``
+       on a machine with two cores is an estimate (75 to 85 minutes, from the CPU
+       time of the parts), against the CI limit of 120 minutes.
+     - verification limit
+     - The machine was shared while the parts were measured, and a run at two jobs
+       did not fit beside the final run on eight cores.
+
 Not covered
 -----------
 

@@ -81,27 +81,53 @@ the flow's block abstraction (`doc/layout.rst`).
 
 ## Results
 
-Measured by `make test` with the top-level tests in `dv/top/test_top_perf.py`,
-`test_top_mmio.py`, `test_top_dma.py` and `test_top_contain.py` (one `MEASURE`
-line each, collected in `build/measurements.txt`).
+Every figure below was measured by `make test` in one run of `.ci/run` on a
+clean clone (8 cores), from the `MEASURE` lines that the named top-level tests
+write to `build/measurements.txt`.
 
-| Figure | Result | Target |
-| --- | --- | --- |
-| AR to first beat of the MRd on the link | 11 cycles | at most 12 |
-| Last beat of a completion to first RVALID | 12 cycles | at most 12 |
-| Transmit, 256-byte posted writes | 51.2 B per cycle | at least 48 |
-| Receive, 256-byte posted writes | 54.1 B per cycle | at least 48 |
-| Device reads at MPS 128 | 42.7 B per cycle | reported |
-| Device reads at MPS 256 | 51.2 B per cycle | reported |
-| Transmit with 1 TLP in 500 corrupted | 81.8 % of clean | at least 70 % |
-| Receive with 1 TLP in 500 corrupted | 100.1 % of clean | at least 70 % |
-| Detection to link disable request, worst of seven containment triggers | 10 cycles (uncorrectable internal error) | at most 16 |
+| Figure | Result | Target | Test |
+| --- | --- | --- | --- |
+| AR to first beat of the MRd on the link | 12 cycles | at most 12 | `latency_ar_to_tlp` (`test_top_mmio.py`) |
+| Last beat of a completion to first RVALID, worst over reads of 4 to 256 bytes, every ring offset and both ID orders | 12 cycles | at most 12 | `latency_cpl_to_r` (`test_top_dma.py`) |
+| Transmit, 256-byte posted writes | 51.2 B per cycle | at least 48 | `throughput_transmit` (`test_top_perf.py`) |
+| Receive, 256-byte posted writes | 54.1 B per cycle | at least 48 | `throughput_receive` |
+| Device reads at MPS 128 and 256 | 42.7 and 51.2 B per cycle | reported | `throughput_dma_read` |
+| Transmit with 1 TLP in 500 corrupted | 81.8 % of clean | at least 70 % | `error_recovery` |
+| Receive with 1 TLP in 500 corrupted | 100.1 % of clean | at least 70 % | `error_recovery` |
+| Detection to link disable request, worst of seven containment triggers | 10 cycles (uncorrectable internal error) | at most 16 | `trigger_latency_*` (`test_top_contain.py`) |
+| Detection to link disable request, timeout storm with 40 answers held on R | -5 cycles (before the timeout is due) | at most 16 | `trigger_latency_storm_queued` |
+| Detection to link disable request, quarantine limit with 40 answers held on R | -4 cycles | at most 16 | `trigger_latency_quarantine_queued` |
+| `make test` | 13.7 minutes | | `.ci/run`, 8 cores |
+| `.ci/run` (`make ci`) | CIMIN minutes | about 30 | `.ci/run`, 8 cores |
 
-`make coverage` measures 99.4 % of lines and 98.3 % of branches of the RTL and
-hits all 100 cover points of the test plan. `make model` results are in
-`doc/models.rst`, proofs in `doc/formal.rst` and coverage figures in
-`doc/coverage.rst`. `make synth` results are in `doc/synthesis.rst`: nine units
-meet 1.876 ns register to register before placement, the read piece generator
-of `lrc_axi_out` misses it by 359 ps, and the `lrc_tag_tracker` run and so the
-timing of the full design have not finished. The known issues are
-listed in `doc/verification.rst`.
+`make coverage` measures 99.5 % of lines and 98.3 % of branches of the RTL and
+hits every cover point of the test plan. `make formal` and `make mutants` pass
+in the same run (34 mutants, two of them waived). `make test` with two jobs has
+not been timed. `make model` results are in `doc/models.rst`, proofs in
+`doc/formal.rst` and coverage figures in `doc/coverage.rst`.
+
+## Timing and layout
+
+`make synth` results are in `doc/synthesis.rst`. The units were synthesized
+in subsets this round, not all from one version, so the full design has no
+timing figure. Seven units meet 1.876 ns alone at the slow corner with their
+ports under the SDC's budgets, and `lrc_axi_out` meets it register to register
+(+467.0 ps). `lrc_tag_tracker` misses it by 548.3 ps register to register, and
+`lrc_order` (-601.4 ps), `lrc_tx_tl` (-147.7 ps) and `lrc_axi_out` (-354.3 ps)
+miss it at their ports.
+
+`make pnr` results are in `doc/layout.rst`. No unit is laid out clean yet.
+`lrc_cfg` and `lrc_err` route with no unrouted net and no router DRC violation
+and meet 1.876 ns between registers, but fail at their ports, and `lrc_regs`
+misses setup on its APB write paths. The other units have not been laid out.
+`make gate` has passed its reset check on four unit netlists alone and has not
+run on the full design.
+
+## Release
+
+This version is not release 1.0. In the way are the timing misses above, the
+layout of every unit, the gate-level check of the full design and the storm
+answer margin (KI-46). The known issues are listed in `doc/verification.rst`,
+each with its kind. The only one that can return wrong data to the host is
+KI-11, a completion that a device sends twice for a tag that was since reused,
+which PCI Express gives a root port no means to tell apart.
