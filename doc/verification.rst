@@ -552,7 +552,7 @@ writes them to ``build/measurements.txt``. Every environment self-test passes.
      - Result
      - Target
    * - ``ar_to_tlp_latency``
-     - 11 cycles
+     - 12 cycles
      - at most 12
    * - ``cpl_to_r_latency``
      - 12 cycles
@@ -592,35 +592,54 @@ outstanding at the trigger.
    * - ERR_FATAL message
      - 3
      - -11
-     - 5
+     - 6
    * - Uncorrectable internal error
      - 10
-     - -5
-     - 12
+     - -3
+     - 13
    * - Timeout storm
-     - -2
-     - -16
+     - -5
+     - -18
      - 2
    * - Quarantine limit
      - -6
-     - -20
-     - -4
+     - -18
+     - -3
    * - Surprise down
      - 1
-     - -14
-     - 3
+     - -12
+     - 4
    * - Write deadline
      - 3
-     - -12
-     - 5
+     - -10
+     - 6
    * - Posted progress timer
      - 0
      - -14
-     - 2
+     - 3
+   * - Timeout storm, 40 answers held on R
+     - -5
+     - -19
+     - 151
+   * - Timeout storm, 40 answers on a slow R
+     - -5
+     - -19
+     - 142
+   * - Quarantine limit, 40 answers held on R
+     - -4
+     - -17
+     - 144
+   * - Quarantine limit, 40 answers on a slow R
+     - -4
+     - -17
+     - 135
 
 All figures are in cycles, and the target is at most 16 for the disable
 request. Storm and quarantine containment come before the timeout is due,
-because requests time out early by their own length and the answer pipeline.
+because requests time out early by their own length and the answer pipeline,
+and a timeout is reported at expiry whatever answers are queued ahead of it.
+With answers held on R, the first SLVERR waits for them, which the answer
+bound allows.
 
 The tests that fail against the design stay in the suite, marked as expected
 failures with their reason, and are listed with the known issues.
@@ -635,16 +654,15 @@ split evenly between control and data lines. These are deliberate test bugs.
 tests there, and every mutant must make a test fail. A build error or a
 wall-clock limit is never counted as a kill, and every unit test has a
 simulation-time watchdog. Surviving mutants are listed in
-``dv/mutants/waivers.tsv``: mutant 3 is proved equivalent on every run by
-``scripts/mutant_equiv.py``, and mutant 8 is waived with its reason. The
-waiver of mutant 17 left with its row. On the last run 32 of the 34 were
-killed, mutant 3 was proved equivalent and mutant 8 was waived.
+``dv/mutants/waivers.tsv``: mutants 3 and 8 are waived with their reasons
+(KI-19). The waiver of mutant 17 left with its row.
 
 Rows follow their lines when the RTL around them moves. Row 5 left the table
 when the line it named was rewritten, and rows 16 to 19 when the receive
 pipeline was rebuilt, and each was replaced by ``scripts/mutants.py replace``
 with a line of the same unit and class (rows 31 and 33 to 36). Row 4 was
-replaced by row 32 in the same way. Row 9 follows the write deadline add,
+replaced by row 32 in the same way, and row 32 by row 41 when the read piece
+generator was rebuilt. Row 9 follows the write deadline add,
 which moved into ``lrc_id_order.sv``. Rows 37 to 40 were added by
 ``scripts/mutants.py add`` for logic that the timing work added: the check
 stage of ``lrc_rx_tl``, the decode stage of ``lrc_axi_out``, the transmit
