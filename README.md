@@ -110,8 +110,9 @@ not been timed. `make model` results are in `doc/models.rst`, proofs in
 
 `make synth` results are in `doc/synthesis.rst`. The units were synthesized
 in subsets this round, not all from one version, so the full design has no
-timing figure. Seven units meet 1.876 ns alone at the slow corner with their
-ports under the SDC's budgets, and `lrc_axi_out` meets it register to register
+timing figure. In their last runs seven units meet 1.876 ns alone at the
+slow corner with their ports under the SDC's budgets (`lrc_regs` ran before
+the floor of its timeout register was added), and `lrc_axi_out` meets it register to register
 (+467.0 ps). `lrc_tag_tracker` misses it by 548.3 ps register to register, and
 `lrc_order` (-601.4 ps), `lrc_tx_tl` (-147.7 ps) and `lrc_axi_out` (-354.3 ps)
 miss it at their ports.
