@@ -98,7 +98,7 @@ write to `build/measurements.txt`.
 | Detection to link disable request, timeout storm with 40 answers held on R | -5 cycles (before the timeout is due) | at most 16 | `trigger_latency_storm_queued` |
 | Detection to link disable request, quarantine limit with 40 answers held on R | -4 cycles | at most 16 | `trigger_latency_quarantine_queued` |
 | `make test` | 13.7 minutes | | `.ci/run`, 8 cores |
-| `.ci/run` (`make ci`) | CIMIN minutes | about 30 | `.ci/run`, 8 cores |
+| `.ci/run` (`make ci`) | 27.2 minutes | about 30 | `.ci/run`, 8 cores |
 
 `make coverage` measures 99.5 % of lines and 98.3 % of branches of the RTL and
 hits every cover point of the test plan. `make formal` and `make mutants` pass
