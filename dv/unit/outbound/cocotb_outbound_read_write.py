@@ -1,46 +1,9 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from unit.outbound.outbound_env import SLVERR, Tb
+from unit.outbound.outbound_env import SLVERR, Tb, contain_at_stall, leave_drain
 
 MEM32 = 0x4000_0000
-
-
-async def contain_at_stall(tb, limit):
-    """Raise drain 16 cycles after the first stalled write is reported, as lrc_err may at the latest."""
-    dut = tb.dut
-    for _ in range(limit):
-        await RisingEdge(dut.clk)
-        if int(dut.u_tag_tracker.write_stalled.value):
-            stalled = tb.cycle
-            break
-    else:
-        return None
-    await tb.cycles(16)
-    for queue in list(tb.expected_b.values()):
-        for write in queue:
-            write["resp"] = SLVERR
-    for write in tb.write_queue:
-        write["resp"] = SLVERR
-    tb.model.drain = True
-    tb.reference.clear()
-    dut.drain_drain.value = 1
-    return stalled
-
-
-async def leave_drain(tb):
-    dut = tb.dut
-    await tb.cycles(10)
-    tb.check(int(dut.outbound_answered.value) == 1, "outbound_answered low after drain")
-    dut.drain_link_reset.value = 1
-    await RisingEdge(dut.clk)
-    dut.drain_link_reset.value = 0
-    dut.drain_drain.value = 0
-    tb.model.drain = False
-    tb.p_ready_rate = 1.0
-    tb.tags_in_flight.clear()
-    tb.tx_queue.clear()
-    await tb.cycles(300)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
