@@ -274,9 +274,10 @@ async def test_nonposted_write_deadline(dut):
     tb.device_dead = True
     tb.model.dead = True
 
-    lane = 4
     for n in range(3):
-        tb.write(ecam(SECONDARY, 0, 0, 4 + n), [(0x5a5a_0001 << (32 * lane), 0xF << (4 * lane))], n, 2)
+        address = ecam(SECONDARY, 0, 0, 4 + n)
+        lane = (address % 64) // 4
+        tb.write(address, [(0x5a5a_0001 << (32 * lane), 0xF << (4 * lane))], n, 2)
         await tb.drain_all(2 * timeout)
     tb.write(IO_BASE + 0x20, [(0xa5a5_0001 << (32 * 8), 0xF << 32)], 5, 2)
     await tb.drain_all(2 * timeout)

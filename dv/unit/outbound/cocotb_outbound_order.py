@@ -171,7 +171,8 @@ async def test_b_order_per_id(dut):
         elif kind == "miss":
             tb.write(MISS, tb.random_write_beats(MISS, 2, 6, 1), ident)
         elif kind == "wide":
-            tb.write(ecam(SECONDARY, 0, 0, 8), tb.random_write_beats(0, 1, 6, 1), ident)
+            address = ecam(SECONDARY, 0, 0, 8)
+            tb.write(address, tb.random_write_beats(address, 1, 6, 1), ident)
         elif kind == "local":
             tb.write(ecam(0, 0, 0, 0x20), dw_write(ecam(0, 0, 0, 0x20), 0x55, 0x1), ident, 2)
         elif kind == "ones":

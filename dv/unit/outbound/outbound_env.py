@@ -444,10 +444,16 @@ class Tb:
                 self.aw_outstanding -= 1
 
     def apply_write(self, write, beats):
+        addresses = beat_addresses(write["address"], write["beats"], write["size"], write["burst"])
+
+        # AXI allows strobes only on the active byte lanes of a narrow or unaligned beat
+        for n, (a, (_, strb)) in enumerate(zip(addresses, beats)):
+            active = sum(1 << lane for lane in beat_lanes(a, write["size"])[0])
+            self.check(strb & ~active == 0, f"W beat {n} of the write at {write['address']:#x} (size "
+                                            f"{1 << write['size']}) strobes lanes outside {active:#x}: {strb:#x}")
         if write["resp"] != OKAY:
             return
         kind, translated = window_of(write["address"])
-        addresses = beat_addresses(write["address"], write["beats"], write["size"], write["burst"])
         for a, (data, strb) in zip(addresses, beats):
             lanes, byte_addresses = beat_lanes(a, write["size"])
             for lane, b in zip(lanes, byte_addresses):
