@@ -143,11 +143,29 @@ def beat_addresses(address, beats, size, burst):
     for index in range(beats):
         if burst == 0:
             result.append(address)
+        elif burst == 2:
+            container = beats * step
+            base = address & ~(container - 1)
+            result.append(base + (address - base + index * step) % container)
         elif index == 0:
             result.append(address)
         else:
             result.append(aligned + index * step)
     return result
+
+
+def active_lanes(address, size):
+    """Strobe mask of the byte lanes a beat of this address and size may write."""
+    end = (address & ~((1 << size) - 1)) + (1 << size)
+    return sum(1 << (byte % LANES) for byte in range(address, end))
+
+
+def strobe_error(write, beat, address, strobe):
+    outside = strobe & ~active_lanes(address, write.size)
+    if outside:
+        return (f"W beat {beat} of the write at {write.address:x} (size {1 << write.size}) strobes lanes "
+                f"{outside:#x} outside its active lanes")
+    return None
 
 
 class HostMemory:
@@ -253,6 +271,9 @@ class HostMemory:
             data, strobe, last = self.w_beats.popleft()
             addresses = beat_addresses(write.address, write.beats, write.size, write.burst)
             base = addresses[write.received] & ~(LANES - 1)
+            error = strobe_error(write, write.received, addresses[write.received], strobe)
+            if error and len(self.errors) < 20:
+                self.errors.append(f"{self.prefix} {error}")
             for lane in range(LANES):
                 if strobe >> lane & 1:
                     write.data[base + lane] = (data >> (8 * lane)) & 0xFF
@@ -339,6 +360,9 @@ class SubordinateMonitor:
         self.b_log = []
         self.aw_log = []
         self.r_started = set()
+        self.open_writes = deque()
+        self.w_strobes = deque()
+        self.errors = []
 
     def _sig(self, name):
         return getattr(self.dut, f"{self.prefix}_{name}")
@@ -348,9 +372,17 @@ class SubordinateMonitor:
         while True:
             await RisingEdge(self.dut.clk)
             self.cycle += 1
+            if not signal_bit(self.dut.rst_n, default=1):
+                self.open_writes.clear()
+                self.w_strobes.clear()
             if signal_bit(sig("awvalid")) and signal_bit(sig("awready")):
                 self.scoreboard.aw(self.cycle, _int(sig("awid")), _int(sig("awaddr")), _int(sig("awlen")) + 1)
                 self.aw_log.append((self.cycle, _int(sig("awid")), _int(sig("awaddr"))))
+                self.open_writes.append(HostWrite(_int(sig("awid")), _int(sig("awaddr")), _int(sig("awlen")) + 1,
+                                                  _int(sig("awsize")), _int(sig("awburst")), self.cycle))
+            if signal_bit(sig("wvalid")) and signal_bit(sig("wready")):
+                self.w_strobes.append(_int(sig("wstrb")))
+            self._check_strobes()
             if signal_bit(sig("arvalid")) and signal_bit(sig("arready")):
                 self.scoreboard.ar(self.cycle, _int(sig("arid")), _int(sig("araddr")), _int(sig("arlen")) + 1)
                 self.ar_cycles.append((self.cycle, _int(sig("arid")), _int(sig("araddr"))))
@@ -368,6 +400,18 @@ class SubordinateMonitor:
                     self.r_started.discard(axi_id)
                 self.r_beats.append((self.cycle, axi_id, _int(sig("rresp")), data, last))
                 self.scoreboard.r(self.cycle, axi_id, _int(sig("rresp")), data, last)
+
+    def _check_strobes(self):
+        # W may run ahead of its AW, so beats wait here for the AW they belong to
+        while self.open_writes and self.w_strobes:
+            write = self.open_writes[0]
+            address = beat_addresses(write.address, write.beats, write.size, write.burst)[write.received]
+            error = strobe_error(write, write.received, address, self.w_strobes.popleft())
+            if error and len(self.errors) < 20:
+                self.errors.append(f"{self.prefix} {error} at cycle {self.cycle}")
+            write.received += 1
+            if write.received == write.beats:
+                self.open_writes.popleft()
 
 
 class ApbMaster:

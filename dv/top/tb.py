@@ -299,6 +299,7 @@ class Testbench:
     def final_errors(self, require_answers=True):
         errors = [f"link: {e}" for _, e in self.driver.errors]
         errors += self.host.errors
+        errors += self.monitor.errors
         errors += self.ordering.errors
         if require_answers:
             errors += self.responses.final_errors()
