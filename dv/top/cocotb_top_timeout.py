@@ -1,0 +1,377 @@
+import heapq
+import random
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from cocotb_top_errors import fill
+from env.ltssm import signal_bit
+from env.tlp import decode
+from model.refmodel import OKAY, SLVERR
+from model.rules import read_bytes_wanted
+from model.scoreboard import ContainmentChecker
+from tb import BAR_SIZE, MEM_WINDOW, Testbench, measure
+
+ANSWER_MARGIN = ContainmentChecker.ANSWER_MARGIN
+BLOCK = 128                      # one outbound read tag
+PAGE = 4096
+STORM_SIZES = (4, 60, 64, 100, 128, 200, 256, 384, 512, 1024, 2048, 4096)
+STORM_FATES = ("fast", "edge", "late")
+ALL_ONES = 0xFF
+
+
+def data_of(tb):
+    return lambda address: tb.device_bytes(address, 1)[0]
+
+
+async def watch_r_stalls(tb, stalls):
+    """Cycles with RVALID high and RREADY low, which the answer bound does not cover."""
+    while True:
+        await RisingEdge(tb.dut.clk)
+        if signal_bit(tb.dut.s_axi_rvalid) and not signal_bit(tb.dut.s_axi_rready):
+            stalls.append(tb.monitor.cycle)
+
+
+async def quiet_errors(tb):
+    """Timeouts and late completions are provoked on purpose, so neither may contain the port."""
+    await tb.write_reg("LRC_STORM_THRESHOLD", 0)
+
+
+# STORM
+@dataclass
+class StormRead:
+    index: int
+    axi_id: int
+    address: int
+    size: int
+    pcie: int
+    fates: dict                          # PCIe block -> fast, edge or late
+    task: object = None
+    mrd_cycles: dict = field(default_factory=dict)
+    sent_cycles: dict = field(default_factory=dict)
+
+    def blocks(self):
+        return range(self.pcie & ~(BLOCK - 1), self.pcie + self.size, BLOCK)
+
+
+class StormDevice:
+    """Answers every MRd by the fate of its 128-byte block: soon, near the read's deadline, or after it."""
+
+    def __init__(self, tb, timeout, rng):
+        self.tb = tb
+        self.timeout = timeout
+        self.rng = rng
+        self.by_block = {}
+        self.queue = []
+        self.order = 0
+        self.errors = []
+
+    def add(self, read):
+        for block in read.blocks():
+            self.by_block[block] = read
+
+    def ar_cycle(self, read):
+        return next((cycle for cycle, axi_id, address in reversed(self.tb.monitor.ar_cycles)
+                     if axi_id == read.axi_id and address == read.address), None)
+
+    def due(self, read, fate, cycle):
+        accepted = self.ar_cycle(read)
+        if fate == "fast":
+            return cycle + self.rng.randrange(10, 300)
+        if fate == "edge":
+            return max(cycle + 1, accepted + self.timeout - self.rng.randrange(0, 200))
+        return max(cycle + 1, accepted + self.timeout + self.rng.randrange(200, 1500))
+
+    async def run(self):
+        tb = self.tb
+        while True:
+            await RisingEdge(tb.dut.clk)
+            cycle = tb.monitor.cycle
+            while tb.port.swallowed:
+                _, raw = tb.port.swallowed.pop(0)
+                header = decode(raw)
+                wanted = read_bytes_wanted(header)
+                block = (wanted[0] if wanted else header.address) & ~(BLOCK - 1)
+                read = self.by_block.get(block)
+                if read is None or block in read.mrd_cycles:
+                    self.errors.append(f"MRd at {header.address:x} tag {header.tag:x} matches no open block")
+                    continue
+                read.mrd_cycles[block] = cycle
+                heapq.heappush(self.queue, (self.due(read, read.fates[block], cycle), self.order, raw, read, block))
+                self.order += 1
+            while self.queue and self.queue[0][0] <= cycle:
+                _, _, raw, read, block = heapq.heappop(self.queue)
+                tb.complete_request(raw, data_of(tb))
+                read.sent_cycles[block] = cycle
+
+
+def storm_plan(rng, ids, count):
+    """Reads in bursts on a few IDs, each with its own address range and tag fates."""
+    plan = []
+    address = MEM_WINDOW
+    for index in range(count):
+        size = rng.choice(STORM_SIZES)
+        start = address + (rng.randrange(0, 64) if size < PAGE and rng.random() < 0.4 else 0)
+        if start % PAGE + size > PAGE:
+            start = (start // PAGE + 1) * PAGE
+        address = (start + size + BLOCK - 1) // BLOCK * BLOCK
+        kind = rng.choice(("fast", "dead", "mixed", "mixed", "edge"))
+        plan.append((index, rng.choice(ids), start, size, kind))
+    assert address <= MEM_WINDOW + BAR_SIZE, "storm plan runs past the memory window"
+    return plan
+
+
+async def timeout_storm(dut, seed, timeout, ids, count):
+    tb = Testbench(dut, seed=seed)
+    rng = random.Random(seed)
+    await tb.bring_up(timeout_cycles=timeout)
+    await quiet_errors(tb)
+    tb.port.swallow_requests = True
+    window = tb.outbound.decode(MEM_WINDOW).address
+    tb.set_device_bytes(window, fill(seed, BAR_SIZE))
+    device = StormDevice(tb, timeout, rng)
+    cocotb.start_soon(device.run())
+    stalls = []
+    cocotb.start_soon(watch_r_stalls(tb, stalls))
+
+    reads = []
+    for index, axi_id, address, size, kind in storm_plan(rng, ids, count):
+        pcie = tb.outbound.decode(address).address
+        blocks = range(pcie & ~(BLOCK - 1), pcie + size, BLOCK)
+        if kind == "mixed":
+            fates = {block: rng.choice(STORM_FATES) for block in blocks}
+        else:
+            fates = {block: {"dead": "late"}.get(kind, kind) for block in blocks}
+        reads.append(StormRead(index, axi_id, address, size, pcie, fates))
+        device.add(reads[-1])
+    position = 0
+    while position < len(reads):
+        burst = reads[position:position + rng.randrange(1, 12)]
+        for read in burst:
+            read.task = cocotb.start_soon(tb.cpu.read(read.address, read.size, read.axi_id))
+        position += len(burst)
+        await tb.cycles(rng.choice((1, 20, 200, timeout // 3)))
+    for read in reads:
+        await tb.within(read.task, 4 * timeout + 20000, f"storm read {read.index}")
+
+    errors = list(device.errors)
+    worst = None
+    for read in reads:
+        result = read.task.result()
+        request = next((r for r in tb.responses.completed
+                        if r.kind == "read" and r.axi_id == read.axi_id and r.address == read.address), None)
+        if request is None:
+            errors.append(f"read {read.index} at {read.address:x} not seen by the monitor")
+            continue
+        held = sum(request.accept_cycle < cycle <= request.done_cycle for cycle in stalls)
+        took = request.done_cycle - request.accept_cycle - held
+        if worst is None or took > worst[0]:
+            worst = (took, read, request)
+        if took > timeout + ANSWER_MARGIN:
+            errors.append(f"read {read.index} ID {read.axi_id} at {read.address:x} x{read.size} answered "
+                          f"{took} cycles after its AR at {request.accept_cycle} (RREADY low {held} of them), "
+                          f"bound {timeout + ANSWER_MARGIN}, fates {[read.fates[b] for b in read.blocks()]}")
+
+        # SLVERR when a tag missed the timeout, the data when every tag answered in good time
+        late = any(fate == "late" for fate in read.fates.values()) or len(read.mrd_cycles) < len(read.fates)
+        early = not late and all(cycle < request.accept_cycle + timeout // 2 for cycle in read.sent_cycles.values())
+        # A failed read may still carry the bytes of tags that completed before the failure
+        expected = tb.device_bytes(read.pcie, read.size)
+        missing = {block for block in read.blocks()
+                   if read.sent_cycles.get(block, request.done_cycle) >= request.done_cycle}
+        wrong = next((k for k, value in enumerate(result.data) if value != expected[k] and not (
+            result.resp == SLVERR and value == ALL_ONES)), None)
+        if wrong is None and result.resp == SLVERR:
+            wrong = next((k for k, value in enumerate(result.data)
+                          if (read.pcie + k) & ~(BLOCK - 1) in missing and value != ALL_ONES), None)
+        if wrong is not None:
+            errors.append(f"read {read.index} at {read.address:x} resp {int(result.resp)}, byte {wrong} is "
+                          f"{result.data[wrong]:02x}, device {expected[wrong]:02x}, beat resps {request.responses}")
+        if result.resp not in (OKAY, SLVERR) or (late and result.resp != SLVERR) or (early and result.resp != OKAY):
+            errors.append(f"read {read.index} at {read.address:x} resp {int(result.resp)}, fates "
+                          f"{sorted(read.fates.values())}, completions sent {sorted(read.sent_cycles.values())}, "
+                          f"AR at {request.accept_cycle}")
+
+    took, read, request = worst
+    tb.log.info("worst answer %d cycles after AR %d: read %d ID %d at %x x%d, fates %s", took,
+                request.accept_cycle, read.index, read.axi_id, read.address, read.size,
+                [read.fates[block] for block in read.blocks()])
+
+    # Reads around the worst one, for the failure report
+    for other in reads:
+        answer = next((r for r in tb.responses.completed
+                       if r.kind == "read" and r.axi_id == other.axi_id and r.address == other.address), None)
+        if answer is not None and answer.done_cycle >= request.accept_cycle \
+                and answer.accept_cycle <= request.done_cycle:
+            tb.log.info("read %d ID %d at %x x%d: AR %d, answered %d (+%d), resp %d, fates %s, completions %s",
+                        other.index, other.axi_id, other.address, other.size, answer.accept_cycle,
+                        answer.done_cycle, answer.done_cycle - answer.accept_cycle, int(other.task.result().resp),
+                        [other.fates[block] for block in other.blocks()],
+                        [other.sent_cycles.get(block) for block in other.blocks()])
+    measure(tb.log, f"timeout_storm_s{seed}_past_timeout", took - timeout, "cycles", f"<= {ANSWER_MARGIN}")
+    answered = {"ok": sum(r.task.result().resp == OKAY for r in reads),
+                "slverr": sum(r.task.result().resp == SLVERR for r in reads)}
+    tb.log.info("%d reads on IDs %s, answers %s, %d cycles with RREADY low", len(reads), ids, answered,
+                len(stalls))
+    errors += tb.final_errors()
+    assert not errors, "\n".join(errors[:16])
+
+
+# The figure of each seed is the worst AR-to-answer time less the timeout.
+STORMS = {
+    61: (3000, (0, 1), 160),
+    62: (1024, (0, 1, 2), 160),
+    63: (3000, (5,), 120),
+    64: (2000, (0, 1, 2, 3), 200),
+}
+
+
+def register(name, body):
+    async def test(dut):
+        await body(dut)
+    test.__name__ = test.__qualname__ = name
+    globals()[name] = cocotb.test(name=name)(test)
+
+
+for storm_seed, (storm_timeout, storm_ids, storm_count) in STORMS.items():
+    register(f"timeout_storm_s{storm_seed}",
+             lambda dut, seed=storm_seed, timeout=storm_timeout, ids=storm_ids, count=storm_count:
+             timeout_storm(dut, seed, timeout, ids, count))
+
+
+# COMPLETION AGAINST THE TIMEOUT WALK
+WALK_TIMEOUT = 1024
+WALK_READ = 1024                 # eight tags
+WALK_ID = 3
+
+
+class WalkCase:
+    """One read whose last tag is completed a chosen number of cycles after its AR."""
+
+    def __init__(self, tb, index, delay):
+        self.tb = tb
+        self.index = index
+        self.delay = delay
+        self.address = MEM_WINDOW + PAGE * (index % 64)
+        self.pcie = tb.outbound.decode(self.address).address
+        self.result = None
+        self.status = None
+        self.held_tag = None
+        self.outcome = None
+
+    async def run(self):
+        tb = self.tb
+        timeout_bit = 1 << tb.reg("LRC_ERR_CPL_TIMEOUT")
+        unexpected_bit = 1 << tb.reg("LRC_ERR_UNEXPECTED_CPL")
+        await tb.write_reg("LRC_VSEC_ERR_STATUS", timeout_bit | unexpected_bit)
+        tb.port.swallowed.clear()
+        ars = len(tb.monitor.ar_cycles)
+        task = cocotb.start_soon(tb.cpu.read(self.address, WALK_READ, WALK_ID))
+        tags = WALK_READ // BLOCK
+        await tb.wait_for(lambda: len(tb.port.swallowed) >= tags, 2000, f"case {self.index}: MRds at the device")
+        accepted = tb.monitor.ar_cycles[ars][0]
+        requests = sorted((raw for _, raw in tb.port.swallowed), key=lambda raw: decode(raw).address)
+        tb.port.swallowed.clear()
+        held = requests.pop()
+        self.held_tag = decode(held).tag
+        self.held_block = read_bytes_wanted(decode(held))[0] & ~(BLOCK - 1)
+        for raw in requests:
+            tb.complete_request(raw, data_of(tb))
+        await tb.wait_for(lambda: tb.monitor.cycle >= accepted + self.delay, WALK_TIMEOUT + 4000,
+                          f"case {self.index}: AR plus {self.delay}")
+        tb.complete_request(held, data_of(tb))
+        self.result = await tb.within(task, 2 * WALK_TIMEOUT + 2000, f"case {self.index}: read answered")
+        await tb.cycles(300)
+        status = await tb.read_reg("LRC_VSEC_ERR_STATUS")
+        timed_out = bool(status & timeout_bit)
+        unexpected = bool(status & unexpected_bit)
+        data = bytes(self.result.data)
+        expected = tb.device_bytes(self.pcie, WALK_READ)
+        resp = self.result.resp
+
+        # The held tag's bytes are all-ones after a timeout, the others may still carry their data
+        failed = True
+        for k, value in enumerate(data):
+            held = (self.pcie + k) & ~(BLOCK - 1) == self.held_block
+            if value != ALL_ONES and (held or value != expected[k]):
+                failed = False
+        if resp == OKAY and data == expected and not timed_out and not unexpected:
+            self.outcome = "data"
+        elif resp == SLVERR and failed and timed_out:
+            self.outcome = "discarded" if unexpected else "accepted"
+        return self.outcome
+
+
+async def sweep(tb, delays, cases):
+    for delay in delays:
+        case = WalkCase(tb, len(cases), delay)
+        cases.append(case)
+        if await case.run() is None:
+            first = next((k for k, value in enumerate(case.result.data) if value != ALL_ONES), None)
+            raise AssertionError(f"case {case.index}, completion at AR + {delay}: resp {int(case.result.resp)} "
+                                 f"with ERR_STATUS {await tb.read_reg('LRC_VSEC_ERR_STATUS'):#x}, first byte "
+                                 f"not all-ones {first}, held block {case.held_block:x}")
+        tb.log.info("completion at AR + %d: %s", delay, case.outcome)
+        yield case
+
+
+@cocotb.test()
+async def completion_between_report_and_tag_timeout(dut):
+    """The last tag of a read completed in every cycle around its deadline: exactly one response each time."""
+    tb = Testbench(dut)
+    await tb.bring_up(timeout_cycles=WALK_TIMEOUT)
+    await quiet_errors(tb)
+    tb.port.swallow_requests = True
+    tb.set_device_bytes(tb.outbound.decode(MEM_WINDOW).address, fill(47, 64 * PAGE))
+    cases = []
+
+    # Coarse search for the last delay that still gets the data
+    low, high = WALK_TIMEOUT // 2, WALK_TIMEOUT + 200
+    while high - low > 1:
+        middle = (low + high) // 2
+        async for case in sweep(tb, [middle], cases):
+            if case.outcome == "data":
+                low = middle
+            else:
+                high = middle
+
+    # Every cycle from there until the completion is discarded for some cycles in a row
+    discarded = 0
+    delay = low - 2
+    while discarded < 8 and delay < low + 80:
+        async for case in sweep(tb, [delay], cases):
+            discarded = discarded + 1 if case.outcome == "discarded" else 0
+        delay += 1
+
+    outcomes = {}
+    for case in sorted(cases, key=lambda case: case.delay):
+        outcomes.setdefault(case.outcome, []).append(case.delay)
+    tb.log.info("outcomes by delay after AR %s", {key: (min(value), max(value), len(value))
+                                                   for key, value in outcomes.items()})
+    errors = []
+    if "accepted" not in outcomes:
+        errors.append(f"no completion landed between the timeout report and the tag's timeout: {outcomes}")
+    order = [case.outcome for case in sorted(cases, key=lambda case: case.delay)]
+    if order != sorted(order, key=("data", "accepted", "discarded").index):
+        errors.append(f"outcomes not ordered by delay: {[(c.delay, c.outcome) for c in cases]}")
+
+    # A tag freed by an accepted completion must come back into use
+    freed = {case.held_tag for case in cases if case.outcome == "accepted"}
+    seen = set()
+    for index in range(40):
+        tb.port.swallowed.clear()
+        task = cocotb.start_soon(tb.cpu.read(MEM_WINDOW + PAGE * (index % 64), WALK_READ, WALK_ID))
+        await tb.wait_for(lambda: len(tb.port.swallowed) >= WALK_READ // BLOCK, 2000, "MRds of a tag cycle read")
+        for _, raw in tb.port.swallowed:
+            seen.add(decode(raw).tag)
+            tb.complete_request(raw, data_of(tb))
+        result = await tb.within(task, 4000, "tag cycle read")
+        if result.resp != OKAY:
+            errors.append(f"tag cycle read {index} resp {int(result.resp)}")
+        if freed <= seen:
+            break
+    if not freed <= seen:
+        errors.append(f"tags {sorted(freed - seen)} never used again after their late completion was accepted")
+    errors += tb.final_errors()
+    assert not errors, "\n".join(errors[:16])

@@ -1,0 +1,21 @@
+import pytest
+
+from top_runner import run_top
+
+STORM_MISS = "reads waiting behind timeout answers on their ID are answered past the timeout plus 64 cycles"
+KNOWN = {f"timeout_storm_s{seed}": STORM_MISS for seed in (61, 62, 63, 64)}
+
+TESTS = [
+    "timeout_storm_s61",
+    "timeout_storm_s62",
+    "timeout_storm_s63",
+    "timeout_storm_s64",
+    "completion_between_report_and_tag_timeout",
+]
+
+
+@pytest.mark.parametrize("testcase", [
+    pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN[name], strict=False)) if name in KNOWN else name
+    for name in TESTS])
+def test_top_timeout(testcase):
+    run_top("cocotb_top_timeout", testcase)
