@@ -288,6 +288,11 @@ The records below are written by the link and random tests.
    * - ``cp_rand_ido``
      - With IDO, such a check passed while a device write of another
        requester ahead of it had no B yet
+   * - ``cp_rand_ido_replaced``
+     - With IDO, such a check passed for a requester that had a device write
+       ahead of it and whose entry in the requester ID table had been
+       replaced, by the rule of the ``lrc_order`` unit notes, before the TLP
+       arrived
    * - ``cp_rand_cpl_ro``
      - R of a relaxed-ordered completion presented before the B of a device
        write that arrived ahead of the completion

@@ -447,21 +447,60 @@ coverage notes describe.
        is set
      - none
      - DR-15, answer bound
+   * - ``timeout_storm_s61`` .. ``timeout_storm_s64``
+     - STORM_THRESHOLD 0, with a timeout of 3,000, 1,024, 3,000 or 2,000
+       cycles and one to four AXI IDs, so that reads queue on each ID. 120 to
+       200 reads of 4 bytes to 4 KB are issued in bursts with RREADY high.
+       The device answers each 128-byte tag soon, in the last 200 cycles
+       before the read's AR plus the timeout, or 200 to 1,500 cycles after
+       it, and one read can mix the three. Every read must be answered
+       within its AR plus timeout plus 64, less any cycles with RREADY low. A
+       read with a tag that missed the timeout gets SLVERR, and one whose
+       tags all completed within half the timeout gets the device's bytes.
+       SLVERR bytes are the device's or all-ones, and all-ones for a tag
+       answered after the response. Each seed prints
+       ``timeout_storm_s<seed>_past_timeout``
+     - none
+     - answer bound
+   * - ``completion_between_report_and_tag_timeout``
+     - Timeout 1,024. One read of 1,024 bytes (eight tags) at a time gets
+       seven completions at once and the last one a chosen number of cycles
+       after its AR. A search finds the last delay that still returns the
+       data, and every delay from two below it is then tried until eight in
+       a row are discarded. Each read gets exactly one response: the data
+       with no timeout report, or SLVERR with CPL_TIMEOUT set and
+       UNEXPECTED_CPL set only when the completion was discarded. At least
+       one completion must land between the timeout report and its tag's
+       timeout (SLVERR without the unexpected log), the three outcomes must
+       follow in that order as the delay grows, and every tag freed that way
+       must be used again
+     - none
+     - where requests meet
    * - ``random_traffic_s11`` .. ``random_traffic_s41``
      - Four CPU and three device threads with random sizes, alignments,
-       backpressure on every channel and the link, and MPS, strict mode, IDO,
-       RO and 10-bit tags drawn per seed. On every seed the device sets the
-       IDO attribute on some of its writes, MSIs, reads and completions, and
-       the model lets a read or completion pass another requester's write
-       only when IDO is enabled and the TLP carries the attribute. Device and
-       host bytes are checked against the model, every MMIO byte is delivered
-       once and in order, every device write is issued once in arrival order,
-       R, AR, MSI and INTx follow the B they wait for, completions to device
-       reads stay behind earlier MMIO writes, and a progress watchdog runs
+       backpressure on every channel and the link, and MPS, strict mode, the
+       two IDO enables, RO and 10-bit tags drawn per seed. The IDO enables
+       are drawn apart, and the four seeds give all four combinations. On
+       every seed the device sets the IDO attribute on some of its writes,
+       MSIs, reads and completions, and the model lets a read or completion
+       pass another requester's write only when its IDO enable is set and
+       the TLP carries the attribute. Three in five plain device writes
+       carry one of sixteen further requester IDs and go to bytes that no
+       device read covers, so posted TLPs come from nineteen requester IDs,
+       more than the eight entries of the requester ID table of
+       ``lrc_order``, and its entries are replaced while reads and
+       completions with IDO arrive.
+       Device and host bytes are checked against the model, every MMIO byte
+       is delivered once and in order, every device write is issued once in
+       arrival order, AR, MSI and INTx follow the B they wait for, every R
+       beat follows the B that the completions carrying its bytes wait for
+       (checked at the last beat for a read that timed out), completions to
+       device reads stay behind earlier MMIO writes, and a progress watchdog
+       runs
      - ``cp_rand_raw``, ``cp_rand_r_order``, ``cp_rand_ar_order``,
        ``cp_rand_msi_order``, ``cp_rand_intx_order``, ``cp_rand_cpl_split``,
        ``cp_rand_cpl_ro``, ``cp_rand_cpl_behind_mmio``, ``cp_rand_ido``,
-       ``cp_rand_strict``, ``cp_rand_ten_bit``
+       ``cp_rand_ido_replaced``, ``cp_rand_strict``, ``cp_rand_ten_bit``
      - ordering, deadlock freedom
    * - ``random_request_errors_s11`` .. ``random_request_errors_s41``
      - The same traffic with link corruption of 0.5 to 2 % each way, poisoned
@@ -526,6 +565,10 @@ Each measurement prints one line ``MEASURE <name> <value> <unit> target
    * - ``error_recovery_transmit``, ``error_recovery_receive``
      - at least 70 % of clean
      - ``error_recovery``
+   * - ``timeout_storm_s<seed>_past_timeout``
+     - at most 64 cycles
+     - ``timeout_storm_s61`` .. ``timeout_storm_s64``, worst AR-to-answer
+       time less the timeout
 
 The error recovery test corrupts every 500th TLP in each direction, counting
 first transmissions only, so a replayed TLP is never hit by the rule and the

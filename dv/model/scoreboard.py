@@ -60,6 +60,7 @@ class AxiRequest:
     done_cycle: int = None
     data: list = field(default_factory=list)
     first_cycle: int = None
+    beat_cycles: list = field(default_factory=list)
 
 
 class AxiResponseScoreboard:
@@ -97,6 +98,7 @@ class AxiResponseScoreboard:
         request.responses.append(resp)
         request.data.append(data)
         request.answered_beats += 1
+        request.beat_cycles.append(cycle)
         if request.first_cycle is None:
             request.first_cycle = cycle
         if request.answered_beats > request.beats:

@@ -23,6 +23,9 @@ CPU_THREADS = 4
 DEVICE_THREADS = 3
 DEVICE_RIDS = [0x0100 + index for index in range(DEVICE_THREADS)]
 COMPLETER_ID = DEVICE_RIDS[0]
+OTHER_RIDS = [0x0108 + index for index in range(16)]   # posted writes only, past the eight IDO table entries
+OTHER_RID_RATE = 0.6
+IDO_ENTRIES = 8
 CPU_SIZES = (1, 2, 3, 4, 5, 7, 8, 12, 16, 31, 32, 33, 63, 64, 65, 100, 127, 128, 129, 200, 255, 256,
              257, 384, 511, 512, 700, 1024)
 DMA_SIZES = (1, 2, 3, 4, 5, 8, 12, 31, 60, 64, 65, 127, 128, 129, 200, 255, 256)
@@ -46,7 +49,7 @@ class Settings:
     errors: bool
     mps_code: int
     strict: bool
-    ido: bool
+    ido_request: bool
     relaxed_enable: bool
     relaxed_rate: float
     ten_bit: bool
@@ -58,19 +61,24 @@ class Settings:
     answer_delay: int
     corrupt: float
     ops: int
+    ido_completion: bool = False
     completion_faults: bool = True
 
     @classmethod
     def draw(cls, seed, errors, ops):
         rng = random.Random(seed * 7919)
-        return cls(seed=seed, errors=errors, mps_code=rng.choice((0, 1)), strict=rng.random() < 0.3,
-                   ido=rng.random() < 0.5, relaxed_enable=rng.random() < 0.5,
-                   relaxed_rate=rng.choice((0.0, 0.3)), ten_bit=rng.random() < 0.5,
-                   cpu_pause=rng.choice((0.05, 0.2, 0.4)),
-                   host_ready={name: rng.choice((0.4, 0.7, 1.0)) for name in ("aw", "w", "ar")},
-                   b_delay=rng.choice((0, 20, 120)), r_latency=rng.choice((4, 40, 160)),
-                   link_stall=rng.choice((0.0, 0.2, 0.4)), answer_delay=rng.choice((40, 250, 600)),
-                   corrupt=rng.choice((0.005, 0.01, 0.02)) if errors else 0.0, ops=ops)
+        settings = cls(seed=seed, errors=errors, mps_code=rng.choice((0, 1)), strict=rng.random() < 0.3,
+                       ido_request=rng.random() < 0.5, relaxed_enable=rng.random() < 0.5,
+                       relaxed_rate=rng.choice((0.0, 0.3)), ten_bit=rng.random() < 0.5,
+                       cpu_pause=rng.choice((0.05, 0.2, 0.4)),
+                       host_ready={name: rng.choice((0.4, 0.7, 1.0)) for name in ("aw", "w", "ar")},
+                       b_delay=rng.choice((0, 20, 120)), r_latency=rng.choice((4, 40, 160)),
+                       link_stall=rng.choice((0.0, 0.2, 0.4)), answer_delay=rng.choice((40, 250, 600)),
+                       corrupt=rng.choice((0.005, 0.01, 0.02)) if errors else 0.0, ops=ops)
+
+        # Drawn last so that the draws above keep their values
+        settings.ido_completion = rng.random() < 0.5
+        return settings
 
 
 @dataclass
@@ -99,6 +107,27 @@ def b_before(entry, cycle):
     return entry["b"] is not None and entry["b"] <= cycle
 
 
+class IdoTable:
+    """Requester IDs held for IDO stamps, refreshed on a hit and replaced in turn on a miss."""
+
+    def __init__(self, entries=IDO_ENTRIES):
+        self.entries = [None] * entries
+        self.next = 0
+        self.replaced = set()            # IDs that held an entry and lost it
+        self.replacements = 0
+
+    def arrival(self, requester):
+        if requester in self.entries:
+            return
+        old = self.entries[self.next]
+        if old is not None:
+            self.replaced.add(old)
+            self.replacements += 1
+        self.entries[self.next] = requester
+        self.next = (self.next + 1) % len(self.entries)
+        self.replaced.discard(requester)
+
+
 # PHASE OF TRAFFIC
 class Traffic:
     """Models and scoreboards of one stretch of traffic between resets."""
@@ -110,6 +139,8 @@ class Traffic:
         self.settings = run.settings
         self.rng = random.Random(run.settings.seed * 1000 + phase)
         self.ordering = OrderingScoreboard()
+        self.ido_table = IdoTable()
+        self.replaced_stamps = set()     # IDO stamps of a requester whose table entry was replaced
         self.device_writes = ExactlyOnce("device writes", ordered=True)
         self.cpu_bytes = WriteByteScoreboard("MMIO bytes")
         self.device_memory = MemoryImage()
@@ -125,7 +156,7 @@ class Traffic:
         self.counts = dict(cpu_writes=0, cpu_reads=0, dma_writes=0, dma_reads=0, msi=0, intx=0, poisoned=0,
                            ur_writes=0, ur_reads=0, cpl_ur=0, cpl_poisoned=0, dropped=0, late=0, raw=0,
                            split_cpl=0, relaxed_cpl=0, ordered_checks=0,
-                           cpl_behind_mmio=0)
+                           cpl_behind_mmio=0, ido_hits=0, ido_misses=0, ido_replaced_checks=0)
         self.stopping = False
         self.quiet = False               # a reset is under way: responses are not checked
 
@@ -141,6 +172,23 @@ class Traffic:
     def host_region(self, thread):
         return HOST_BUFFER + PHASE_STRIDE * self.phase + 0x10000 * thread
 
+    def other_region(self, thread):
+        """Host bytes written under the other requester IDs, which no device read covers."""
+        return HOST_BUFFER + PHASE_STRIDE * self.phase + 0x10000 * DEVICE_THREADS + REGION * thread
+
+    # IDO STAMPS
+    def arrival_stamp(self, header, enabled):
+        stamp = self.ordering.arrival_stamp(header, enabled)
+        if isinstance(stamp, tuple):
+            requester = stamp[1]
+            if requester in self.ido_table.entries:
+                self.counts["ido_hits"] += 1
+            else:
+                self.counts["ido_misses"] += 1
+                if requester in self.ido_table.replaced:
+                    self.replaced_stamps.add(stamp)
+        return stamp
+
     # COVER RECORDS
     def ordered(self, point, cycle, stamp, passed):
         """A passed ordering check that had a device write to follow, and one that IDO let it pass."""
@@ -153,6 +201,9 @@ class Traffic:
         if requester is not None and any(entry["requester_id"] != requester and not b_before(entry, cycle)
                                          for entry in ahead):
             self.run.cover.hit("cp_rand_ido", cycle)
+        if stamp in self.replaced_stamps and any(entry["requester_id"] == requester for entry in ahead):
+            self.counts["ido_replaced_checks"] += 1
+            self.run.cover.hit("cp_rand_ido_replaced", cycle)
 
     def held_by_strict(self, cycle, entry):
         """A device write that arrived before the previous one's B and was issued after it."""
@@ -170,8 +221,9 @@ class Traffic:
             self._completion_on_wire(header, record)
             return
         if header.is_mem and not header.has_data:
-            record.stamp = self.ordering.arrival_stamp(header, self.settings.ido)
+            record.stamp = self.arrival_stamp(header, self.settings.ido_request)
             return
+        self.ido_table.arrival(header.requester_id)
         stamp = self.ordering.stamp()
         entry = self.ordering.posted_arrival(cycle, tlp, makes_write=action in ("write", "msi"))
         if action in ("write", "msi"):
@@ -188,11 +240,17 @@ class Traffic:
         mrd, late = record
         if late:
             return
+        low, high = mrd["first"], mrd["last"] + 1
+        if header.status == 0 and header.payload_dw:
+            low = (mrd["first"] & ~0x7F) | header.lower_address
+            high = low + min(header.byte_count, 4 * header.payload_dw - (header.lower_address & 3))
         if header.ro:
             self.counts["relaxed_cpl"] += 1
             mrd["relaxed_stamp"] = self.ordering.stamp()
+            mrd["pieces"].append((low, high, None))
             return
-        mrd["stamp"] = self.ordering.arrival_stamp(header, self.settings.ido)
+        mrd["stamp"] = self.arrival_stamp(header, self.settings.ido_completion)
+        mrd["pieces"].append((low, high, mrd["stamp"]))
 
     # HOST SIDE
     def on_aw(self, cycle, write):
@@ -259,7 +317,8 @@ class Traffic:
         self.run.tags.request(cycle, header.tag)
         wanted = read_bytes_wanted(header)
         first = wanted[0] if wanted else header.address
-        mrd = dict(tag=header.tag, first=first, stamp=None, relaxed_stamp=None, split=False, answered=False)
+        mrd = dict(tag=header.tag, first=first, last=wanted[-1] if wanted else first, stamp=None,
+                   relaxed_stamp=None, pieces=[], split=False, answered=False)
         for read in self.open_reads:
             if read.start <= first < read.end:
                 read.mrds.append(mrd)
@@ -372,8 +431,10 @@ class RandomRun:
             control |= tb.reg("LRC_CFG_DEVCTL_RELAXED_ORDER")
         await tb.write_reg("LRC_CFG_DEVICE_CONTROL", control)
         control2 = 0
-        if settings.ido:
-            control2 |= tb.reg("LRC_CFG_DEVCTL2_IDO_REQUEST") | tb.reg("LRC_CFG_DEVCTL2_IDO_COMPLETION")
+        if settings.ido_request:
+            control2 |= tb.reg("LRC_CFG_DEVCTL2_IDO_REQUEST")
+        if settings.ido_completion:
+            control2 |= tb.reg("LRC_CFG_DEVCTL2_IDO_COMPLETION")
         if settings.ten_bit:
             control2 |= tb.reg("LRC_CFG_DEVCTL2_TEN_BIT_TAG")
         await tb.write_reg("LRC_CFG_DEVICE_CONTROL2", control2)
@@ -639,19 +700,27 @@ class RandomRun:
             traffic.error(f"read {address:x} on ID {axi_id} not seen by the monitor")
             return False
         request.claimed = True
-        stamps = [m["stamp"] for m in record.mrds if m["stamp"] is not None]
-        head = next((m for m in record.mrds if m["first"] <= record.start < m["first"] + BLOCK), None)
         passed = True
-        if head is not None and head["stamp"] is not None:
-            passed = traffic.ordering.completion_to_r(request.first_cycle, head["stamp"])
-            traffic.ordered("cp_rand_r_order", request.first_cycle, head["stamp"], passed)
-            traffic.counts["ordered_checks"] += 1
 
-        # A stamp with IDO does not cover an earlier one without, so the last R is checked against each
-        for stamp in dict.fromkeys(stamps):
-            final = traffic.ordering.completion_to_r(request.done_cycle, stamp)
-            traffic.ordered("cp_rand_r_order", request.done_cycle, stamp, final)
-            passed = passed and final
+        # Every R beat against the stamps of the completions that carry its bytes. A read
+        # that timed out is answered without its data, so its beats are held only to the last.
+        timed_out = any(mrd["fate"] in ("drop", "late") for mrd in record.mrds)
+        pieces = [piece for mrd in record.mrds for piece in mrd["pieces"] if piece[2] is not None]
+        offset = record.start - address
+        read_end = address + record.end - record.start
+        for beat, cycle in enumerate(request.beat_cycles):
+            if timed_out:
+                cycle = request.done_cycle
+            low = max(address, (address & ~63) + 64 * beat) + offset
+            high = min((address & ~63) + 64 * (beat + 1), read_end) + offset
+            for stamp in dict.fromkeys(stamp for first, last, stamp in pieces if first < high and low < last):
+                met = traffic.ordering.completion_to_r(cycle, stamp)
+                traffic.ordered("cp_rand_r_order", cycle, stamp, met)
+                traffic.counts["ordered_checks"] += 1
+                if not met:
+                    traffic.error(f"R beat {beat} of read {address:x} on ID {axi_id} at cycle {cycle}, "
+                                  f"PCIe bytes {low:x} to {high:x}")
+                passed = passed and met
 
         # A relaxed completion whose R came before the B of a device write that arrived ahead of it
         for mrd in record.mrds:
@@ -667,6 +736,7 @@ class RandomRun:
         tb = self.tb
         settings = self.settings
         rng = random.Random(self.settings.seed * 200 + traffic.phase * 10 + thread)
+        rid_rng = random.Random(self.settings.seed * 300 + traffic.phase * 10 + thread)
         rid = DEVICE_RIDS[thread]
         base = traffic.host_region(thread)
         tag = 0
@@ -685,14 +755,17 @@ class RandomRun:
             if kind in ("write", "write_read", "poisoned", "ur_write"):
                 size = rng.choice(DMA_SIZES)
                 offset = rng.randrange(0, REGION - size + 1)
-                address = (BAR0_PCIE + 0x80000 if kind == "ur_write" else base) + offset
+                writer, region = rid, base
+                if kind == "write" and rid_rng.random() < OTHER_RID_RATE:
+                    writer, region = rid_rng.choice(OTHER_RIDS), traffic.other_region(thread)
+                address = (BAR0_PCIE + 0x80000 if kind == "ur_write" else region) + offset
                 if (address % 4) + size > mps:
                     size = mps - address % 4
                 if (address % 4096) + size > 4096:
                     address -= (address % 4096) + size - 4096
                 data = bytes(rng.randrange(256) for _ in range(size))
                 attr = (RELAXED if rng.random() < 0.3 else 0) | self.ido_attribute()
-                raw = mwr_tlp(address, data, requester_id=rid, attr=attr, ep=int(kind == "poisoned"))
+                raw = mwr_tlp(address, data, requester_id=writer, attr=attr, ep=int(kind == "poisoned"))
                 action, kind_reported = self.inbound.classify(raw)
                 if kind_reported:
                     self.expect.expect(kind_reported)
@@ -904,6 +977,8 @@ class RandomRun:
         tb.log.info("settings %s", self.settings)
         tb.log.info("phase %d counts %s, ordering checks %s", traffic.phase, traffic.counts,
                     dict(traffic.ordering.checked))
+        tb.log.info("IDO table replacements %d, stamps of replaced requesters %d",
+                    traffic.ido_table.replacements, len(traffic.replaced_stamps))
         tb.log.info("link stats %s", tb.link.stats)
 
     def cover_replays(self):
