@@ -704,23 +704,25 @@ class RandomRun:
 
         # Every R beat against the stamps of the completions that carry its bytes. A read
         # that timed out is answered without its data, so its beats are held only to the last.
+        # The first beat of each stamp is the one checked, because later beats follow it.
         timed_out = any(mrd["fate"] in ("drop", "late") for mrd in record.mrds)
         pieces = [piece for mrd in record.mrds for piece in mrd["pieces"] if piece[2] is not None]
         offset = record.start - address
         read_end = address + record.end - record.start
+        first_beat = {}
         for beat, cycle in enumerate(request.beat_cycles):
-            if timed_out:
-                cycle = request.done_cycle
             low = max(address, (address & ~63) + 64 * beat) + offset
             high = min((address & ~63) + 64 * (beat + 1), read_end) + offset
-            for stamp in dict.fromkeys(stamp for first, last, stamp in pieces if first < high and low < last):
-                met = traffic.ordering.completion_to_r(cycle, stamp)
-                traffic.ordered("cp_rand_r_order", cycle, stamp, met)
-                traffic.counts["ordered_checks"] += 1
-                if not met:
-                    traffic.error(f"R beat {beat} of read {address:x} on ID {axi_id} at cycle {cycle}, "
-                                  f"PCIe bytes {low:x} to {high:x}")
-                passed = passed and met
+            for first, last, stamp in pieces:
+                if first < high and low < last:
+                    first_beat.setdefault(stamp, (beat, request.done_cycle if timed_out else cycle))
+        for stamp, (beat, cycle) in first_beat.items():
+            met = traffic.ordering.completion_to_r(cycle, stamp)
+            traffic.ordered("cp_rand_r_order", cycle, stamp, met)
+            traffic.counts["ordered_checks"] += 1
+            if not met:
+                traffic.error(f"R beat {beat} of read {address:x} on ID {axi_id} at cycle {cycle}")
+            passed = passed and met
 
         # A relaxed completion whose R came before the B of a device write that arrived ahead of it
         for mrd in record.mrds:
