@@ -215,7 +215,9 @@ async def timeout_storm(dut, seed, timeout, ids, count):
     tb.log.info("%d reads on IDs %s, answers %s, %d cycles with RREADY low", len(reads), ids, answered,
                 len(stalls))
     errors += tb.final_errors()
-    assert not errors, "\n".join(errors[:16])
+    late = sum("cycles after its AR" in text for text in errors)
+    assert not errors, f"{late} reads past the bound, {len(errors) - late} other errors\n" + "\n".join(
+        sorted(errors, key=lambda text: "cycles after its AR" in text)[:16])
 
 
 # The figure of each seed is the worst AR-to-answer time less the timeout.
