@@ -37,6 +37,8 @@ TOP_LONG = {
     "mmio_sizes_alignments": 65,
     "mmio_backpressure_each_channel": 60,
     "error_recovery": 60,
+    "completion_between_report_and_tag_timeout": 50,
+    "timeout_storm_s6": 40,
     "random_": 50,
     "dr2_ecc_double_bit_each_ram": 50,
     "containment_slow_ltssm": 45,
