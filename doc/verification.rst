@@ -205,6 +205,16 @@ coverage notes describe.
        order, device writes intact, throughput against clean
      - ``cp_nak_sent``, ``cp_nak_received``
      - error recovery target
+   * - ``r_rate_after_unaligned_completion``, ``r_rate_after_aligned_completion``
+     - A 4 KB read on one ID with RREADY high, timed from its first RVALID to
+       its last R beat, after a read of 60 bytes in DW beats on the same ID that
+       leaves the completion ring 15 DWs into a line, and after a 64-byte read
+       that leaves it on a line boundary. The device answers at once, and the
+       end of its last completion is logged beside the first RVALID. The data of
+       both reads is checked. The unaligned case is a known issue and an
+       expected failure
+     - none
+     - throughput target
    * - ``reset_mid_traffic``
      - Reset pin with the link up and traffic, APB and AXI access in the first
        cycle after reset, partner taken down and retrained, traffic again
@@ -565,6 +575,12 @@ Each measurement prints one line ``MEASURE <name> <value> <unit> target
    * - ``error_recovery_transmit``, ``error_recovery_receive``
      - at least 70 % of clean
      - ``error_recovery``
+   * - ``r_rate_after_unaligned_completion``, ``r_rate_after_aligned_completion``
+     - at least 48 B per cycle
+     - ``r_rate_after_unaligned_completion``, ``r_rate_after_aligned_completion``
+   * - ``r_rate_after_unaligned_completion_cycles``, ``r_rate_after_aligned_completion_cycles``
+     - reported
+     - the same tests, first RVALID to last R beat of 64 beats
    * - ``timeout_storm_s<seed>_past_timeout``
      - at most 64 cycles
      - ``timeout_storm_s61`` .. ``timeout_storm_s64``, worst AR-to-answer

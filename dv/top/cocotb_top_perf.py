@@ -1,6 +1,9 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
+from env.ltssm import signal_bit
 from env.tlp import decode
+from model.refmodel import OKAY
 from model.scoreboard import ExactlyOnce
 from tb import BAR2_PCIE, BAR2_SIZE, MEM64_WINDOW, Testbench, measure
 
@@ -138,3 +141,99 @@ async def error_recovery(dut):
             errors.append(f"{direction}: {corrupted:.1f} B/cycle with errors against {clean:.1f} clean")
     errors += tb.final_errors()
     assert not errors, "\n".join(errors[:12])
+
+
+# R RATE AFTER A COMPLETION
+RATE_BASE = MEM64_WINDOW + 0x10000
+RATE_BYTES = 4096
+RING_LINE_DW = 16
+
+
+def ring_position(tb):
+    """Completion ring DW position, from every completion with data taken since link reset."""
+    return sum(decode(info[3]).payload_dw for _, info in tb.driver.rx_ends
+               if info and info[0] == "tlp" and not info[2] and decode(info[3]).is_cpl)
+
+
+class RBurst:
+    """Cycles of one burst on R: first RVALID, every beat and any cycle with RREADY low."""
+
+    def __init__(self, tb, axi_id):
+        self.tb = tb
+        self.axi_id = axi_id
+        self.first_valid = None
+        self.beats = []
+        self.ready_low = 0
+
+    async def run(self):
+        dut = self.tb.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not signal_bit(dut.s_axi_rvalid) or int(dut.s_axi_rid.value) != self.axi_id:
+                if self.first_valid is not None and not signal_bit(dut.s_axi_rready):
+                    self.ready_low += 1
+                continue
+            if self.first_valid is None:
+                self.first_valid = self.tb.cycle
+            if not signal_bit(dut.s_axi_rready):
+                self.ready_low += 1
+                continue
+            self.beats.append(self.tb.cycle)
+            if signal_bit(dut.s_axi_rlast):
+                return
+
+
+async def r_rate_after_completion(tb, name, first_bytes):
+    """A read of first_bytes in DW beats, then a 4 KB read on the same ID with RREADY held high."""
+    pcie = tb.outbound.decode(RATE_BASE).address
+    tb.set_device_bytes(pcie, bytes((index * 37 + (index >> 6)) & 0xFF for index in range(2 * RATE_BYTES)))
+
+    # DW beats, because a 64-byte beat would read its whole beat from the device
+    first_address = RATE_BASE + RATE_BYTES
+    first = await tb.within(tb.cpu.read(first_address, first_bytes, axi_id=0, size=2), 20000, "first read")
+    assert first.resp == OKAY and bytes(first.data) == tb.device_bytes(pcie + RATE_BYTES, first_bytes), \
+        f"{first_bytes}-byte read: resp {int(first.resp)} or data differs"
+    await tb.cycles(200)
+    place = ring_position(tb) % RING_LINE_DW
+    assert place == (first_bytes // 4) % RING_LINE_DW, f"ring at DW {place} of its line after the first read"
+
+    # the 4 KB read
+    burst = RBurst(tb, axi_id=0)
+    watcher = cocotb.start_soon(burst.run())
+    tb.driver.rx_ends.clear()
+    result = await tb.within(tb.cpu.read(RATE_BASE, RATE_BYTES, axi_id=0), 20000, "4 KB read")
+    await tb.within(watcher, 100, "last R beat seen")
+    assert result.resp == OKAY and bytes(result.data) == tb.device_bytes(pcie, RATE_BYTES), \
+        f"4 KB read: resp {int(result.resp)} or data differs"
+    assert burst.ready_low == 0, f"RREADY low on {burst.ready_low} cycles of the burst"
+    assert len(burst.beats) == RATE_BYTES // 64, f"{len(burst.beats)} R beats"
+
+    data_ends = [cycle for cycle, info in tb.driver.rx_ends if info and info[0] == "tlp"
+                 and decode(info[3]).is_cpl and decode(info[3]).payload_dw]
+    cycles = burst.beats[-1] - burst.first_valid + 1
+    rate = RATE_BYTES / cycles
+    gaps = [index for index in range(1, len(burst.beats)) if burst.beats[index] - burst.beats[index - 1] > 1]
+    tb.log.info("%s: ring at DW %d, last completion end %d, first RVALID %d, last R beat %d, gap before beats %s",
+                name, place, max(data_ends), burst.first_valid, burst.beats[-1], gaps)
+    measure(tb.log, f"{name}_cycles", cycles, "cycles", "report")
+    measure(tb.log, name, rate, "B/cycle", f">= {TARGET}")
+    tb.check()
+    assert rate >= TARGET, f"4 KB read on R in {cycles} cycles, {rate:.1f} B/cycle"
+
+
+@cocotb.test()
+async def r_rate_after_unaligned_completion(dut):
+    """A 60-byte read leaves the completion ring off a line boundary, then a 4 KB read on the same ID."""
+    tb = Testbench(dut)
+    tb.driver.log_rx_ends = True
+    await tb.bring_up()
+    await r_rate_after_completion(tb, "r_rate_after_unaligned_completion", 60)
+
+
+@cocotb.test()
+async def r_rate_after_aligned_completion(dut):
+    """As r_rate_after_unaligned_completion with a 64-byte first read, which keeps the ring aligned."""
+    tb = Testbench(dut)
+    tb.driver.log_rx_ends = True
+    await tb.bring_up()
+    await r_rate_after_completion(tb, "r_rate_after_aligned_completion", 64)

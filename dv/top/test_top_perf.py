@@ -2,13 +2,18 @@ import pytest
 
 from top_runner import run_top
 
-KNOWN = {}
+KNOWN = {
+    "r_rate_after_unaligned_completion":
+        "KI-54: R runs at half rate for data whose completion ring lines are not aligned to the AXI beat",
+}
 
 TESTS = [
     "throughput_transmit",
     "throughput_receive",
     "throughput_dma_read",
     "error_recovery",
+    "r_rate_after_unaligned_completion",
+    "r_rate_after_aligned_completion",
 ]
 
 
