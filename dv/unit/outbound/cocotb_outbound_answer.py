@@ -1,3 +1,4 @@
+import random
 import re
 
 import cocotb
@@ -232,15 +233,19 @@ async def test_expiry_tags_reused(dut):
     mixed_ids = {0, 1, 2, 3}
     tb.slow_ranges = [(PCIE32 + 0x30_0000 + 0x1000 * k + 0x800, PCIE32 + 0x30_1000 + 0x1000 * k, timeout + 600)
                       for k in range(16)]
-    for n in range(2500):
+    # the reads come from their own stream, so the answer order cannot change which reads are drawn
+    traffic = random.Random(207)
+    issued = 0
+    for _ in range(2500):
         if tb.ar_source.count() < 2:
-            ident = tb.rng.randint(0, 7)
+            ident = traffic.randint(0, 7)
             if ident in mixed_ids:
-                tb.read(mixed_base + 0x1000 * (n % 16), 64, ident, 6)
+                tb.read(mixed_base + 0x1000 * (issued % 16), 64, ident, 6)
             else:
-                beats = tb.rng.choice([1, 8, 64])
-                offset = 0x40 * tb.rng.randint(0, 3) if beats < 64 else 0
-                tb.read(MEM32 + 0x1000 * (n % 32) + offset, beats, ident, 6)
+                beats = traffic.choice([1, 8, 64])
+                offset = 0x40 * traffic.randint(0, 3) if beats < 64 else 0
+                tb.read(MEM32 + 0x1000 * (issued % 32) + offset, beats, ident, 6)
+            issued += 1
         tb.r_pause(tb.rng.random() < 0.5)
         await RisingEdge(dut.clk)
     tb.r_pause(False)
