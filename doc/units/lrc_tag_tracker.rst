@@ -318,33 +318,78 @@ stored, because the deadline already contains it.
 
 A ticket is ready when every piece is taken and its tags are complete, when
 it has expired, when ``drain`` is set, or when it needs no tags. Every slot
-compares its deadline with the time base each cycle. The pick runs in three
-registered steps over 64 slots: the candidates (live, first of their ID, not
-in the planner), the one candidate with no older candidate in its age row,
-and its number. It is done twice, once over ready candidates and once over
-all of them. The pick is a few cycles old when used, so the slot is checked
-again before it is loaded.
+compares its deadline with the time base each cycle.
 
-A ready slot that is already picked, or in the planner, is left out of the
-second step, and a ready pick that the planner cannot take yet holds the last
-two steps. The next ready slot is then waiting when the planner finishes.
-The offer also carries the slot's expiry and its first piece when that is
-taken, so the planner decides the first beat in the cycle after the load, and
-expired one-beat reads leave one per cycle. When the planner gives up a
-waiting ticket for the ready pick, the pick is held for one more cycle and
-then dropped as busy.
+Read pick
+^^^^^^^^^
 
-A ticket behind another of its own ID is not a first-of-ID candidate until
-that ticket leaves, which would put it three cycles behind any read that turns
-ready meanwhile. So while a ready ticket is in the planner, its same-ID
-successor (taken from the ID list one cycle earlier) also joins the ready
-candidates. When the successor wins the pick it is held there and offered in
-the cycle its predecessor retires, and the planner loads it without a gap. An
-older read that waited behind its own ID is therefore not passed by a younger
-read that turned ready during the pick.
+A ticket is eligible when it is ready, is not in the planner, and either no
+older ticket of its ID is left or the ticket ahead of it in its ID is eligible
+or is a ready request in the planner. The planner is offered the oldest
+eligible ticket. With none eligible it is offered the oldest ticket outside it,
+counting the successor of its own request, and holds it until it is ready (see
+below).
 
-The planner takes the oldest ready ticket. With none ready it holds the
-oldest first-of-ID ticket. A held ticket that has not planned a beat gives
+The pick runs in three registered steps over the 64 slots. The first registers
+the candidates: the ready first-of-ID slots outside the planner, the successor
+of a ready planner request, and every waiting slot whose predecessor was a
+ready candidate in the cycle before. A chain of ready tickets of one ID thus
+enters the candidates one link per cycle behind its head, before the head is
+loaded. The order list links forward only, so each slot keeps its predecessor
+here, found at acceptance from the ID tails with the same compare.
+
+The second and third steps hold the runner-up (``ready_first``, one-hot) and
+the pick (``pick_slot``). They are the first and second of the ready candidates
+as seen one cycle earlier, also while the pick waits for a busy planner. From
+registers only, ``lrc_id_order`` finds the oldest slot of three sets: the new
+candidates without the pick and the runner-up (B), B with the runner-up (C), and
+B with the ready pick (E). A registered flag (``swap``) is set when the
+runner-up is older than the pick.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - planner
+     - next pick
+     - next runner-up
+     - next ``swap``
+   * - takes the offer, or the pick is not a ready one
+     - runner-up
+     - B
+     - B older than the runner-up
+   * - holds the ready offer, ``swap`` set
+     - runner-up
+     - E
+     - B older than the runner-up
+   * - holds the ready offer, ``swap`` clear
+     - kept
+     - C
+     - B older than the runner-up and the pick
+
+The planner's decision arrives late in the cycle, so it only selects among
+these precomputed values in the last multiplexer, and the pick and the ticket
+fields read gain no logic level after it.
+
+A ticket that has been eligible since cycle e is never passed by a load in
+cycle e + 3 or later. It is a candidate from e + 1, the runner-up or pick is it
+or an older ticket from e + 2, and the pick is from e + 3. Only loads in its
+first three cycles of eligibility can pass it.
+
+The pick is a few cycles old when used, so the slot is checked again before it
+is loaded. The offer also carries the slot's expiry and its first piece when
+that is taken, so the planner decides the first beat in the cycle after the
+load, and expired one-beat reads leave one per cycle. When the planner gives up
+a waiting ticket for the ready pick, the pick is held for one more cycle and
+then dropped as busy. A pick whose predecessor is the planner's request is held
+and offered in the cycle that request retires, and the planner loads it without
+a gap.
+
+Planner
+^^^^^^^
+
+The planner loads the ticket offered by the pick, and with none ready it holds
+the oldest ticket outside it. A held ticket that has not planned a beat gives
 way as soon as another ticket is ready, or to a direct load (see Pipeline and
 latency). The planner serves one ticket
 one beat per cycle, walks the beat addresses with the AXI rules and moves to
@@ -454,6 +499,34 @@ per R beat. The 64 cycles after it are left to the reads queued ahead. An
 expired read is ready, and ready reads are served oldest first. AR acceptance
 is paced, so each request's last beat leaves within the timeout plus 64
 cycles of its acceptance while RREADY and BREADY stay high.
+
+In a timeout storm every read is answered at its expiry, and its slot turns
+ready one cycle after the deadline, at acceptance + T - 7 - beats. An AR of L
+beats is accepted no sooner than L cycles after the one before it, so a read
+turns ready at least as many cycles after the read accepted before it as that
+read has beats. Ready times therefore follow AR order, each read is eligible
+before every younger one, and by the pick bound no younger read is loaded
+ahead of it. A ticket that the planner holds while nothing is ready is the
+oldest one outside it, so it passes no read either.
+
+Take a read k and the reads that the planner serves back to back up to it,
+from the last cycle t0 in which the planner was idle. None of them was ready
+before t0 - 3, because it would have been offered by t0, so each was accepted
+after t0 - T + 4 + its own beats. They are all older than k, and by the AR
+pacing their beats add up to at most acceptance(k) - acceptance(m) + beats(m),
+where m is the oldest of them. One beat is planned per cycle, so the last beat
+of k leaves by
+
+  acceptance(k) + T - 4 + g
+
+where g counts the cycles after t0 in which no beat is planned (pick, load and
+the waits for the walk or the timeout port) and the cycles from the last plan
+to R. The bound of T + 64 holds while g stays below 68. With no queue ahead a
+read's last beat leaves T - 2 to T cycles after its AR.
+
+The storm bound does not cover reads that turn ready through their completions.
+A younger read that turns ready before an older dead read expires can hold R
+for its own beats, because R bursts are not interleaved.
 
 The timeout itself is decided where the deadlines are kept, not when the
 planner reaches the read. Every cycle the read slots that have expired, answer
@@ -704,10 +777,11 @@ Decisions and limits
 --------------------
 
 - R is ordered per ID, oldest ready first, so a slow read holds back only the
-  later reads of its own ID. Ready times closer together than the pick
-  pipeline (three cycles) can leave in either order, and a ready pick that
-  waits for the planner keeps its place ahead of reads that become ready
-  after it.
+  later reads of its own ID. A read can be passed only by loads in its first
+  three cycles of eligibility (see Read pick).
+- The three oldest-of-set picks of the ready candidates cost two more 64 by 64
+  AND and reduction blocks than a frozen pick would, and the predecessor links
+  64 by 6 flops and one ID compare per slot at acceptance.
 - A read timeout is reported at its expiry and its tags are walked one per
   cycle. Reads due in the same cycle report one per cycle and walk in slot
   order, so with many multi-tag reads due together the last tags are
@@ -850,6 +924,18 @@ Python model of the rules above.
      - the release-to-RVALID table above: 300 pairs of reads on IDs 0 and 1, at most 3 cycles where the first beat is on one ring line and at most 4 where it spans two
    * - ``test_timeout_storm_73``, ``test_timeout_storm_95``
      - the first half of ``test_timeout_storm`` on two more seeds, where an older read waiting behind its own ID was passed by a younger 64-beat read. Every answer SLVERR within the timeout (3,000) plus 64
+   * - ``test_older_ready_while_pick_waits``
+     - R held low while an 8-beat read is in the planner, a younger read turns ready first and an older one 300 cycles later. R order against the rule model (``expected_order``), three lengths of the older read
+   * - ``test_older_behind_short_read``
+     - the same with the older read behind a read of 1, 2 or 4 beats on its own ID, and a younger read on another ID ready before that read
+   * - ``test_pick_rule_mixed``
+     - live and dead reads on eight IDs with RREADY low 30% of the time, timeout 2,000
+   * - ``test_pick_rule_storm``
+     - the traffic of ``test_timeout_storm_73``, every answer within the timeout plus 64
+
+In the four pick tests a monitor follows the read slots and flags every load
+of a read while an older read has been eligible (see Read pick) for three
+cycles or more. Age and ID come from the AR log of the testbench.
 
 Every test that ends before the timeout can pass also checks that no
 ``ERR_CPL_TIMEOUT`` was raised. B order within an ID is checked through the

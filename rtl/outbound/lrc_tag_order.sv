@@ -113,8 +113,8 @@ module lrc_tag_order
   logic [9:0] early;
   logic [31:0] budget;
   logic [1:0][SLOTS-1:0] candidates;
-  logic [1:0][SLOTS-1:0] pick_sets;
-  logic [1:0][SLOTS-1:0] oldest;
+  logic [3:0][SLOTS-1:0] pick_sets;
+  logic [3:0][SLOTS-1:0] oldest;
   logic pick_valid;
   logic pick_ready;
   slot_t pick_slot;
@@ -132,10 +132,10 @@ module lrc_tag_order
   assign early  = 10'(ticket.beats) + 10'(EARLY + OFFSET_SLACK);
   assign budget = timeout_offset - 32'(early);
 
-  // pick 0 is over ready requests, pick 1 over every request
+  // picks 0, 2 and 3 are over ready requests, pick 1 over every request
   lrc_id_order #(
       .SLOTS(SLOTS),
-      .PICKS(2)
+      .PICKS(4)
   ) u_list (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -306,80 +306,141 @@ module lrc_tag_order
   assign link_to        = next_tag[link_from];
 
   // ===========================================================================
-  // PICK
+  // PREDECESSORS
   // ===========================================================================
-  // Oldest first in three registered steps: the candidates, the one with no
-  // older candidate, its number. A ready slot that is already in the later
-  // steps or in the planner is left out of the second step, and a ready offer
-  // that the planner cannot take yet holds the last two steps. The next ready
-  // slot therefore follows without a gap, so expired reads are loaded as fast
-  // as the planner finishes them.
-  //
-  // The same-ID successor of a ready request in the planner joins the ready
-  // candidates before it becomes a head. If it is picked, it is held and
-  // offered only in the cycle its predecessor retires. Otherwise an older read
-  // held behind its own ID would enter the pick three cycles late, and a younger
-  // ready read could be loaded ahead of it.
-  logic [SLOTS-1:0] idle_heads;
-  logic [SLOTS-1:0] behind;  // successor of a ready planner request, a cycle old
-  logic [SLOTS-1:0] ready_first;
-  logic [SLOTS-1:0] head_first;
-  logic [SLOTS-1:0] picked;  // ready slots in the last step or in the planner
-  logic             pick_behind;
-  logic             offer_taken;
-  logic             hold;
+  // The ID list links each slot to its successor only, so the slot ahead of
+  // each one is kept here, found from the ID tails in the same way.
+  logic  [SLOTS-1:0] id_tail;
+  logic  [SLOTS-1:0] tail_match;
+  slot_t             tail_slot;
+  slot_t             previous   [SLOTS];
 
   always_comb begin
-    idle_heads = head;
-    if (busy_valid) begin
-      idle_heads[busy_slot] = 1'b0;
+    tail_slot = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      tail_match[s] = live[s] && id_tail[s] && ids[s] == ticket.id;
+      if (tail_match[s]) begin
+        tail_slot = tail_slot | slot_t'(s);
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      behind <= '0;
+      id_tail <= '0;
     end else begin
-      behind <= '0;
-      if (busy_valid && busy_has_next && busy_ready && !retire_valid) begin
-        behind[busy_next] <= 1'b1;
+      if (retire_valid) begin
+        id_tail[retire_slot] <= 1'b0;
+      end
+      if (accept && tail_match != '0) begin
+        id_tail[tail_slot] <= 1'b0;
+      end
+      if (accept) begin
+        id_tail[tail] <= 1'b1;
       end
     end
   end
 
-  assign pick_behind = pick_valid && behind[pick_slot];
-
-  always_comb begin
-    picked = ready_first;
-    if (pick_valid && pick_ready) begin
-      picked[pick_slot] = 1'b1;
-    end
-    if (busy_valid) begin
-      picked[busy_slot] = 1'b1;
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      previous[tail] <= tail_slot;
     end
   end
 
-  assign pick_sets[0] = candidates[0] & ~picked;
+  // ===========================================================================
+  // PICK
+  // ===========================================================================
+  // Oldest first in three registered steps: the candidates, the runner-up
+  // (ready_first), the pick. The pick and the runner-up are the first two of
+  // the ready candidates as seen one cycle earlier. While a ready pick waits
+  // for the planner, an older candidate takes its place through the runner-up
+  // and the registered swap flag, so a read that has been eligible for three
+  // cycles is never passed.
+  //
+  // A read behind its own ID is a ready candidate once the read ahead of it
+  // is one, or is a ready request in the planner. A chain of ready reads of
+  // one ID thus queues behind its head before the head is loaded. A pick whose
+  // predecessor is the planner request is held and offered in the cycle that
+  // request retires.
+  logic [SLOTS-1:0] idle_heads;
+  logic [SLOTS-1:0] busy_next_one;  // successor of the planner request
+  logic [SLOTS-1:0] successor;  // of a ready planner request
+  logic [SLOTS-1:0] follows;  // behind a ready candidate or planner request
+  logic [SLOTS-1:0] ready_first;
+  logic [SLOTS-1:0] head_first;
+  logic [SLOTS-1:0] pick_one;  // the ready pick, decoded
+  logic [SLOTS-1:0] busy_one;
+  logic             pick_behind;
+  logic             offer_taken;
+  logic             hold;
+  logic             keep;  // hold without a swap
+  logic             swap;  // ready_first is older than the ready pick
+  logic             new_first;  // the best new candidate is older than ready_first
+  logic             new_pick;  // the best new candidate is older than the pick
+
+  always_comb begin
+    idle_heads    = head;
+    busy_one      = '0;
+    busy_next_one = '0;
+    if (busy_valid) begin
+      idle_heads[busy_slot] = 1'b0;
+      busy_one[busy_slot]   = 1'b1;
+      if (busy_has_next) begin
+        busy_next_one[busy_next] = 1'b1;
+      end
+    end
+    successor = busy_ready ? busy_next_one : '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      follows[s] = live[s] && !head[s] && candidates[0][previous[s]];
+    end
+    follows  = follows | successor;
+    pick_one = '0;
+    if (pick_valid && pick_ready) begin
+      pick_one[pick_slot] = 1'b1;
+    end
+  end
+
+  assign pick_behind = pick_valid && successor[pick_slot];
+
+  // B, the best new candidate; C, the better of B and ready_first; E, the
+  // better of B and the pick
+  assign pick_sets[0] = candidates[0] & ~(ready_first | pick_one | busy_one);
   assign pick_sets[1] = candidates[1];
+  assign pick_sets[2] = (candidates[0] | ready_first) & ~(pick_one | busy_one);
+  assign pick_sets[3] = (candidates[0] | pick_one) & ~(ready_first | busy_one);
+
+  assign new_first = oldest[2] != '0 && (oldest[2] & ready_first) == '0;
+  assign new_pick = oldest[3] != '0 && (oldest[3] & pick_one) == '0;
 
   // The planner can also take a ready offer in place of a waiting request it
   // has not started. That is not seen here, so the offer is held one cycle
   // longer and dropped as busy.
   assign offer_taken = offer_valid && (!busy_valid || retire_valid);
   assign hold = offer_ready && (offer_valid ? !offer_taken : pick_behind);
+  assign keep = offer_ready && !swap && (offer_valid ? !offer_taken : pick_behind);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidates  <= '0;
       ready_first <= '0;
       head_first  <= '0;
+      swap        <= 1'b0;
     end else begin
-      candidates[0] <= (idle_heads | behind) & ready;
-      candidates[1] <= idle_heads;
-      if (!hold || ready_first == '0) begin
+      candidates[0] <= (idle_heads | follows) & ready;
+      candidates[1] <= idle_heads | busy_next_one;
+      head_first    <= oldest[1];
+
+      // the pick moves on, is swapped out or stays
+      if (!hold) begin
         ready_first <= oldest[0];
+        swap        <= ready_first != '0 && new_first;
+      end else if (swap) begin
+        ready_first <= oldest[3];
+        swap        <= new_first;
+      end else begin
+        ready_first <= oldest[2];
+        swap        <= new_first && new_pick;
       end
-      head_first <= oldest[1];
     end
   end
 
@@ -411,7 +472,7 @@ module lrc_tag_order
       pick_valid <= 1'b0;
       pick_ready <= 1'b0;
       pick_slot  <= '0;
-    end else if (!hold) begin
+    end else if (!keep) begin
       pick_valid <= ready_found || head_found;
       pick_ready <= ready_found;
       pick_slot  <= next_slot;
@@ -592,11 +653,11 @@ module lrc_tag_order
   // cycle it is read, and a held pick is not read again, so a ticket written
   // to the slot being read or held is kept here instead. Both compares are
   // made ahead of the late hold.
-  assign fields_read = !hold || direct_take;
+  assign fields_read = !keep || direct_take;
   assign read_slot   = direct_take ? done_slot : next_slot;
   assign read_match  = accept && tail == read_slot;
   assign hold_match  = accept && tail == pick_slot;
-  assign bypass_load = hold ? hold_match : read_match;
+  assign bypass_load = keep ? hold_match : read_match;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -611,7 +672,7 @@ module lrc_tag_order
       bypass_valid <= 1'b0;
     end else if (bypass_load) begin
       bypass_valid <= 1'b1;
-    end else if (!hold) begin
+    end else if (!keep) begin
       bypass_valid <= 1'b0;
     end
   end
@@ -686,6 +747,18 @@ module lrc_tag_order
   // a successor is held only while it waits behind the planner
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pick_behind |-> busy_valid && !head[pick_slot]);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      swap |-> ready_first != '0 && pick_valid && pick_ready);
+
+  // the predecessors kept here agree with the ID list
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      busy_valid && busy_has_next |-> previous[busy_next] == busy_slot);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_previous_check
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        live[s] && !head[s] |-> live[previous[s]] && ids[previous[s]] == ids[s]);
+  end
 `endif
 
 endmodule
