@@ -522,7 +522,9 @@ of k leaves by
 where g counts the cycles after t0 in which no beat is planned (pick, load and
 the waits for the walk or the timeout port) and the cycles from the last plan
 to R. The bound of T + 64 holds while g stays below 68. With no queue ahead a
-read's last beat leaves T - 2 to T cycles after its AR.
+read's last beat leaves T - 2 to T cycles after its AR, and
+``test_pick_rule_storm`` (``make test``) measured a worst answer of 2,998
+cycles at a timeout of 3,000.
 
 The storm bound does not cover reads that turn ready through their completions.
 A younger read that turns ready before an older dead read expires can hold R
@@ -780,8 +782,9 @@ Decisions and limits
   later reads of its own ID. A read can be passed only by loads in its first
   three cycles of eligibility (see Read pick).
 - The three oldest-of-set picks of the ready candidates cost two more 64 by 64
-  AND and reduction blocks than a frozen pick would, and the predecessor links
-  64 by 6 flops and one ID compare per slot at acceptance.
+  AND and reduction blocks than a frozen pick would. The predecessor links cost
+  64 by 6 flops, one ID compare per slot at acceptance and a 64 to 1 select per
+  slot for the candidate bit of its predecessor.
 - A read timeout is reported at its expiry and its tags are walked one per
   cycle. Reads due in the same cycle report one per cycle and walk in slot
   order, so with many multi-tag reads due together the last tags are
@@ -927,7 +930,7 @@ Python model of the rules above.
    * - ``test_older_ready_while_pick_waits``
      - R held low while an 8-beat read is in the planner, a younger read turns ready first and an older one 300 cycles later. R order against the rule model (``expected_order``), three lengths of the older read
    * - ``test_older_behind_short_read``
-     - the same with the older read behind a read of 1, 2 or 4 beats on its own ID, and a younger read on another ID ready before that read
+     - the same with the older read behind a late read of 1, 2 or 4 beats on its own ID, and a younger read on another ID that turns ready after both
    * - ``test_pick_rule_mixed``
      - live and dead reads on eight IDs with RREADY low 30% of the time, timeout 2,000
    * - ``test_pick_rule_storm``
