@@ -400,7 +400,7 @@ module lrc_tag_order
     end
   end
 
-  assign pick_behind = pick_valid && successor[pick_slot];
+  assign pick_behind = pick_valid && busy_valid && busy_has_next && busy_ready && busy_next == pick_slot;
 
   // B, the best new candidate; C, the better of B and ready_first; E, the
   // better of B and the pick
