@@ -528,7 +528,8 @@ cycles at a timeout of 3,000.
 
 The storm bound does not cover reads that turn ready through their completions.
 A younger read that turns ready before an older dead read expires can hold R
-for its own beats, because R bursts are not interleaved.
+for its own beats, because R bursts are not interleaved, and a data beat that
+spans two ring lines takes two cycles. Both add to g.
 
 The timeout itself is decided where the deadlines are kept, not when the
 planner reaches the read. Every cycle the read slots that have expired, answer
