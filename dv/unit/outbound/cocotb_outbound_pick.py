@@ -102,7 +102,8 @@ async def stopped_r_order(tb, plan, resume_at):
     answers = tb.r_log[-len(plan):]
     accepted = tb.ar_log[-len(plan):]
 
-    # every read is ready before R resumes, so the rule serves oldest ready first from there
+    # Every read is ready before R resumes, so the rule serves oldest ready first from there. A
+    # completion comes 30 cycles after its MRd, which leaves about 40 after the AR.
     requests = []
     for request, ar in zip(plan, accepted):
         ready = ar["cycle"] + 40 + request.get("late", 0)
@@ -110,7 +111,7 @@ async def stopped_r_order(tb, plan, resume_at):
         requests.append({"id": request["id"], "beats": request["beats"], "ready": 0})
     expect = [plan[n]["name"] for n in expected_order(requests)]
     names = {}
-    for request, ar in zip(plan, accepted):
+    for request in plan:
         names.setdefault(request["id"], []).append(request["name"])
     got = [names[r["id"]].pop(0) for r in answers]
     return got, expect
