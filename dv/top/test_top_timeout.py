@@ -2,8 +2,9 @@ import pytest
 
 from top_runner import run_top
 
-STORM_MISS = "reads waiting behind timeout answers on their ID are answered past the timeout plus 64 cycles"
-KNOWN = {f"timeout_storm_s{seed}": STORM_MISS for seed in (61, 62, 63, 64)}
+STORM_MISS = ("KI-46: reads behind data answers and half-rate ring beats are answered past the timeout "
+              "plus 64 cycles")
+KNOWN = {f"timeout_storm_s{seed}": STORM_MISS for seed in (61, 63, 64)}
 
 TESTS = [
     "timeout_storm_s61",
