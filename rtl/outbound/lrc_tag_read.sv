@@ -27,8 +27,10 @@ module lrc_tag_read
     input  logic         [TAG_INDEX_BITS-1:0] complete_tag,
     input  logic                              release_valid,    // a release is taken
     input  cpl_release_t                      release_info,
-    // tag state, registered one cycle after query_tag
+    // tag state, registered one cycle after the query
     output logic         [TAG_INDEX_BITS-1:0] query_tag,
+    output logic         [TAG_INDEX_BITS-1:0] query_offer_tag,
+    output logic                              query_offer,
     input  logic                              tag_complete,
     input  logic         [               2:0] tag_status,
     input  logic                              tag_is_config,
@@ -224,6 +226,8 @@ module lrc_tag_read
       .retire_valid       (retire_valid),
       .abandon            (plan_abandon),
       .query_tag          (query_tag),
+      .query_offer_tag    (query_offer_tag),
+      .query_offer        (query_offer),
       .tag_complete       (tag_complete),
       .tag_status         (tag_status),
       .tag_is_config      (tag_is_config),

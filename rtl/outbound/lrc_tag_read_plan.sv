@@ -52,8 +52,10 @@ module lrc_tag_read_plan
     output logic                              pass_valid,
     output logic                              retire_valid,
     output logic                              abandon,
-    // tag state, registered one cycle after query_tag
+    // tag state, registered one cycle after the query
     output logic         [TAG_INDEX_BITS-1:0] query_tag,
+    output logic         [TAG_INDEX_BITS-1:0] query_offer_tag,
+    output logic                              query_offer,          // late, the offer is loaded
     input  logic                              tag_complete,
     input  logic         [               2:0] tag_status,
     input  logic                              tag_is_config,
@@ -184,15 +186,18 @@ module lrc_tag_read_plan
   // The table registers its answers, so it is asked one cycle ahead: for the
   // tag about to become current, or for the next piece's tag once the current
   // one has started and its fields are held here. A tag that follows a
-  // one-beat tag waits one cycle for its answer.
+  // one-beat tag waits one cycle for its answer. The first tag of the offer
+  // is asked in parallel and chosen by load behind the table's registers,
+  // because load settles too late to address a 256:1 read.
   logic                       query_valid;
+  logic                       query_offer_q;
+  logic  [TAG_INDEX_BITS-1:0] queried_current;
+  logic  [TAG_INDEX_BITS-1:0] queried_offer;
   logic  [TAG_INDEX_BITS-1:0] queried_tag;
   logic                       fields_valid;
 
   always_comb begin
-    if (load) begin
-      query_tag = offer_first_tag;
-    end else if (!cur_valid) begin
+    if (!cur_valid) begin
       query_tag = (piece_index == '0) ? busy_first_tag : link_to;
     end else if (tag_active && look_valid && !held_pending) begin
       query_tag = look_tag;
@@ -201,16 +206,24 @@ module lrc_tag_read_plan
     end
   end
 
+  assign query_offer_tag = offer_first_tag;
+  assign query_offer     = load;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      query_valid <= 1'b0;
-      queried_tag <= '0;
+      query_valid     <= 1'b0;
+      query_offer_q   <= 1'b0;
+      queried_current <= '0;
+      queried_offer   <= '0;
     end else begin
-      query_valid <= 1'b1;
-      queried_tag <= query_tag;
+      query_valid     <= 1'b1;
+      query_offer_q   <= load;
+      queried_current <= query_tag;
+      queried_offer   <= query_offer_tag;
     end
   end
 
+  assign queried_tag  = query_offer_q ? queried_offer : queried_current;
   assign fields_valid = query_valid && queried_tag == cur_tag;
 
   // A piece timed out by the walker answers SLVERR without touching the
