@@ -59,7 +59,7 @@ module lrc_tag_read
     output logic                              idle
 );
 
-  localparam int unsigned CREDITS = 4;
+  localparam int unsigned CREDITS = 5;
   localparam int unsigned TICKETS = 64;
   localparam int unsigned SLOT_BITS = $clog2(TICKETS);
 
@@ -173,6 +173,12 @@ module lrc_tag_read
   // ===========================================================================
   // PLANNER
   // ===========================================================================
+  line_read_t                      plan_read;
+  line_read_t                      direct_read;
+  line_read_t                      second_read;
+  logic                            queue_room;
+  logic                            queue_valid;
+  logic       [               8:0] queue_line;
   logic                            plan_timeout_valid;
   logic       [TAG_INDEX_BITS-1:0] plan_timeout_tag;
   logic                            plan_abandon;
@@ -239,7 +245,11 @@ module lrc_tag_read
       .timeout_busy       (walk_timeout_valid),
       .timeout_valid      (plan_timeout_valid),
       .timeout_tag        (plan_timeout_tag),
-      .ring_read          (ring_read),
+      .ring_read          (plan_read),
+      .ring_room          (queue_room),
+      .ring_idle          (!queue_valid),
+      .direct_read        (direct_read),
+      .second_read        (second_read),
       .ring_read_ready    (ring_read_ready),
       .credit_free        (credit_free),
       .ring_fail          (ring_fail),
@@ -252,6 +262,45 @@ module lrc_tag_read
   assign timeout_valid = walk_timeout_valid || plan_timeout_valid;
   assign timeout_tag   = walk_timeout_valid ? walk_timeout_tag : plan_timeout_tag;
   assign abandon       = plan_abandon || walk_abandon;
+
+  // ===========================================================================
+  // RING READS
+  // ===========================================================================
+  // The planner's reads wait here for the ring, and the direct reads go first.
+  // A second line that the ring refuses is queued like a planner read.
+  logic second_left;
+
+  assign second_left = second_read.valid && !ring_read_ready;
+
+  lrc_fifo #(
+      .T    (logic [8:0]),
+      .DEPTH(2)
+  ) u_ring_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (plan_read.valid || second_left),
+      .in_ready (queue_room),
+      .in_data  (second_read.valid ? second_read.line : plan_read.line),
+      .out_valid(queue_valid),
+      .out_ready(ring_read_ready && !direct_read.valid && !second_read.valid),
+      .out_data (queue_line),
+      // verilator lint_off PINCONNECTEMPTY
+      // the fill level is not needed
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always_comb begin
+    ring_read.valid = direct_read.valid || second_read.valid || queue_valid;
+    if (direct_read.valid) begin
+      ring_read.line = direct_read.line;
+    end else if (second_read.valid) begin
+      ring_read.line = second_read.line;
+    end else begin
+      ring_read.line = queue_line;
+    end
+  end
 
   // ===========================================================================
   // R OUTPUT
@@ -296,6 +345,12 @@ module lrc_tag_read
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(walk_timeout_valid && plan_timeout_valid));
+
+  // the direct reads find the queue empty and never meet a planner read
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (direct_read.valid || second_read.valid) |-> !queue_valid && !plan_read.valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) second_left |-> queue_room);
 `endif
 
 endmodule

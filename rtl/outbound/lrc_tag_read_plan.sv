@@ -68,7 +68,11 @@ module lrc_tag_read_plan
     output logic                              timeout_valid,
     output logic         [TAG_INDEX_BITS-1:0] timeout_tag,
     // ring reads and planned beats
-    output line_read_t                        ring_read,
+    output line_read_t                        ring_read,            // into the ring read queue
+    input  logic                              ring_room,
+    input  logic                              ring_idle,            // no read queued
+    output line_read_t                        direct_read,          // straight to the ring
+    output line_read_t                        second_read,          // straight to the ring
     input  logic                              ring_read_ready,
     input  logic                              credit_free,
     input  logic                              ring_fail,
@@ -144,7 +148,7 @@ module lrc_tag_read_plan
   assign go = started || parked_ready;
   assign switch_req = req_valid && !started && !parked_ready && offer_ready;
   assign direct_want  = direct_valid && (!req_valid || (!started && !parked_ready)) && credit_free &&
-                        !drain_active;
+                        ring_idle && !drain_active;
   assign direct_take = direct_want;
   assign load = offer_valid && !direct_take && (!req_valid || (planned && last_beat) || switch_req);
 
@@ -321,30 +325,33 @@ module lrc_tag_read_plan
                     (req_now.answer != ANSWER_TAGS || mode != MODE_WAIT);
 
   // A beat enters the flight queue with its first ring read, so its data
-  // never arrives ahead of it even when the second read waits.
+  // never arrives ahead of it even when the second read waits. Reads of the
+  // planner go through a queue, so that the ring's ready reaches no decision
+  // here. A direct load reads its first line straight from the release, and
+  // the second line of that beat straight from registers in the next cycle.
+  // Both take the ring only while the queue is empty, which keeps the data
+  // in plan order.
+  assign direct_read.valid = direct_want;
+  assign direct_read.line = direct_lines.line;
+  assign second_read.valid = direct_fill && first_issued && direct_held.two_lines;
+  assign second_read.line = direct_held.line + 9'd1;
+
   always_comb begin
     ring_issue      = 1'b0;
     ring_read.valid = 1'b0;
-    ring_read.line  = lines.line;
+    ring_read.line  = second_pending ? lines.line + 9'd1 : lines.line;
     planned         = 1'b0;
     plan_push       = 1'b0;
-    if (direct_want) begin
-      ring_read.valid = 1'b1;
-      ring_read.line  = direct_lines.line;
-    end else if (can_plan) begin
+    if (can_plan) begin
       if (req_now.answer == ANSWER_TAGS && mode == MODE_DATA) begin
         if (first_issued) begin
-          ring_read.valid = lines.two_lines;
-          ring_read.line  = lines.line + 9'd1;
-          ring_issue      = lines.two_lines && ring_read_ready;
-          planned         = !lines.two_lines || ring_read_ready;
-          plan_push       = 1'b1;
+          planned   = 1'b1;
+          plan_push = 1'b1;
         end else begin
           ring_read.valid = 1'b1;
-          ring_read.line  = second_pending ? lines.line + 9'd1 : lines.line;
-          ring_issue      = ring_read_ready;
-          planned         = ring_read_ready && (second_pending || !lines.two_lines);
-          plan_push       = ring_read_ready && !second_pending;
+          ring_issue      = ring_room;
+          planned         = ring_room && (second_pending || !lines.two_lines);
+          plan_push       = ring_room && !second_pending;
         end
       end else begin
         planned   = 1'b1;
