@@ -144,8 +144,6 @@ switch -exact -- $design {
     lrc_output_budget {np_head_pop cpl_head_pop} 376 $io_min
     lrc_input_budget arrival 1526 $io_min
     lrc_output_budget arrival_stamp 176 $io_min
-    # the release and its valid leave registers here for lrc_tag_tracker
-    lrc_output_budget {cpl_release_valid cpl_release} $reg_rest $io_min
   }
   lrc_tag_tracker {
     # the completion lookups come from registers in lrc_dl_rx
@@ -153,8 +151,11 @@ switch -exact -- $design {
     # the counterparts of the lrc_rx_tl budgets above
     lrc_output_budget cpl_match 876 $io_min
     lrc_input_budget cpl_ring_read_ready 1476 $io_min
-    # the release and its valid come from registers in lrc_order
-    lrc_input_budget {cpl_release_valid cpl_release} $reg_max $io_min
+    # The release comes from registers in lrc_order, and the sent and cancelled
+    # tags from registers in lrc_tx_tl. Their drivers keep the default output
+    # budget, which leaves the sum under one cycle.
+    lrc_input_budget {cpl_release_valid cpl_release np_sent_valid np_sent_tag np_cancel_valid
+      np_cancel_tag} $reg_max $io_min
   }
   lrc_axi_in {
     # the counterpart of the lrc_rx_tl budget above

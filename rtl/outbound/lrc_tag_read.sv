@@ -292,7 +292,7 @@ module lrc_tag_read
   );
 
   always_comb begin
-    ring_read.valid = direct_read.valid || second_read.valid || queue_valid;
+    ring_read.valid = (second_read.valid || queue_valid) || direct_read.valid;
     if (direct_read.valid) begin
       ring_read.line = direct_read.line;
     end else if (second_read.valid) begin

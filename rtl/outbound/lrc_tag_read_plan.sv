@@ -123,6 +123,7 @@ module lrc_tag_read_plan
   // A direct load reads the first ring line in the release cycle. The ticket
   // fields come from the register file one cycle later (direct_fill), and the
   // tag's ring fields from the table one cycle after that (held_pending).
+  logic                direct_room;
   logic                direct_want;
   logic                direct_fill;
   logic                first_issued;  // first line of the current beat already read
@@ -147,10 +148,12 @@ module lrc_tag_read_plan
   assign parked_ready = busy_ready || req_expired || req_failed || drain_active;
   assign go = started || parked_ready;
   assign switch_req = req_valid && !started && !parked_ready && offer_ready;
-  assign direct_want  = direct_valid && (!req_valid || (!started && !parked_ready)) && credit_free &&
-                        ring_idle && !drain_active;
+  // The release terms arrive last, so they are applied last.
+  assign direct_room = (!req_valid || (!started && !parked_ready)) && credit_free && ring_idle &&
+                       !drain_active;
+  assign direct_want = direct_room && direct_valid;
   assign direct_take = direct_want;
-  assign load = offer_valid && !direct_take && (!req_valid || (planned && last_beat) || switch_req);
+  assign load = (offer_valid && (!req_valid || (planned && last_beat) || switch_req)) && !direct_take;
 
   always_comb begin
     beat_bytes   = 13'd1 << req_now.size;
