@@ -758,7 +758,18 @@ Decisions and limits
   before the release.
 - The direct load decides from the release (tag to slot, slot flags, first
   beat lines) in the release cycle, next to the table's completion decision.
-  Its path into the ring read and the planner registers has not been timed.
+  In the tracker's own run of ``make synth`` (``LRC_SYNTH_ONLY=lrc_tag_tracker``)
+  the path from ``cpl_release`` to ``cpl_ring_read`` misses 1.876 ns by
+  1,065.6 ps, and the release reaches the ticket field read of the direct slot
+  458.5 ps late. Both run through the tag-to-slot and slot reads of
+  ``lrc_tag_order``. Meeting them needs the slot of the next release looked up
+  a cycle ahead, for example from the completion head that lrc_order holds
+  before it loads the release.
+- A data beat that is not the first beat of a direct load reads the ring one
+  cycle after it is planned, because the planner's reads are queued.
+- When the walk times out the planner's current piece, the planner answers it
+  one cycle later than it could, because it waits while the walk sits on the
+  piece and learns of the timeout from registers.
 - A tag that follows a one-beat tag in the same burst waits one cycle for the
   table's registered answer.
 - Up to 64 read tickets and 32 write tickets are outstanding. lrc_axi_out then

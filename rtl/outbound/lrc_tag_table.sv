@@ -416,6 +416,7 @@ module lrc_tag_table
   logic [   FREE_SLOTS-1:0] slot_free;
   tag_t [   FREE_SLOTS-1:0] end_tag;
   logic [              3:0] slot_quarantine;
+  logic                     sent_freed;  // the sent tag ends this cycle
   logic [RING_PTR_BITS-1:0] returned_dw;
   logic [RING_PTR_BITS-1:0] returned_q;  // returns count a cycle late, which only holds tags back
   logic [RING_PTR_BITS-1:0] reserved_add;
@@ -444,6 +445,17 @@ module lrc_tag_table
     slot_free[4] = rel_accept && quarantined[rel_tag] && rel_completes;
     end_tag[5]   = cancel_tag;
     slot_free[5] = cancel_ok;
+  end
+
+  // The sent tag's own check compares the slots directly instead of reading
+  // free_now, because an answer's consume reaches the slots late.
+  always_comb begin
+    sent_freed = 1'b0;
+    for (int f = 0; f < FREE_SLOTS; f++) begin
+      if (slot_free[f] && end_tag[f] == sent_tag) begin
+        sent_freed = 1'b1;
+      end
+    end
   end
 
   always_comb begin
@@ -592,14 +604,14 @@ module lrc_tag_table
         end
       end
       // sent after the timeout: the completion may still come
-      if (np_sent_valid && expired[sent_tag] && !free_now[sent_tag]) begin
+      if (np_sent_valid && expired[sent_tag] && !sent_freed) begin
         expired[sent_tag]     <= 1'b0;
         quarantined[sent_tag] <= 1'b1;
       end
 
       quarantine_count <= quarantine_count + (TAG_INDEX_BITS + 1)'($countones(
           slot_quarantine
-      )) + (TAG_INDEX_BITS + 1)'(np_sent_valid && expired[sent_tag] && !free_now[sent_tag]) -
+      )) + (TAG_INDEX_BITS + 1)'(np_sent_valid && expired[sent_tag] && !sent_freed) -
           (TAG_INDEX_BITS + 1)'(rel_accept && quarantined[rel_tag] && rel_completes);
       reserved_dw <= reserved_dw + reserved_add - returned_q;
       returned_q <= returned_dw;
