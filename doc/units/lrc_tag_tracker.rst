@@ -759,10 +759,10 @@ Decisions and limits
 - The direct load decides from the release (tag to slot, slot flags, first
   beat lines) in the release cycle, next to the table's completion decision.
   In the tracker's own run of ``make synth`` (``LRC_SYNTH_ONLY=lrc_tag_tracker``)
-  the path from ``cpl_release`` to ``cpl_ring_read`` misses 1.876 ns by
-  1,065.6 ps, and the release reaches the ticket field read of the direct slot
-  458.5 ps late. Both run through the tag-to-slot and slot reads of
-  ``lrc_tag_order``. Meeting them needs the slot of the next release looked up
+  the path from ``cpl_release`` to ``cpl_ring_read`` misses 1.876 ns, and so
+  does the release's path into the ticket field read of the direct slot
+  (figures in ``doc/synthesis.rst``). Both run through the tag-to-slot and
+  slot reads of ``lrc_tag_order``. Meeting them needs the slot of the next release looked up
   a cycle ahead, for example from the completion head that lrc_order holds
   before it loads the release.
 - A data beat that is not the first beat of a direct load reads the ring one
