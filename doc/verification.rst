@@ -733,9 +733,11 @@ Known issues
 
 Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
-expected failure with the same reason. No top-level or unit test is marked as
-an expected failure at the time of writing, except
-``test_copy_for_reused_tag`` in ``dv/unit/outbound`` (KI-11).
+expected failure with the same reason. The expected failures at the time of
+writing are ``test_copy_for_reused_tag`` in ``dv/unit/outbound`` (KI-11),
+``timeout_storm_s61``, ``s63`` and ``s64`` in ``dv/top/test_top_timeout.py``
+(KI-46) and ``r_rate_after_unaligned_completion`` in
+``dv/top/test_top_perf.py`` (KI-54).
 
 The kind of each line is one of these:
 
@@ -784,15 +786,15 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        two cycles of RAM latency. Header-only TLPs and posted writes meet 2
        cycles. Completion latency has no target.
    * - KI-5
-     - A first R beat whose DWs span two ring lines reaches RVALID 4 cycles after
-       the release that completes its read, one more than the tracker's 3, and such
-       beats run R at half rate.
+     - A first R beat whose DWs span two ring lines reaches RVALID 4 cycles
+       after the release that completes its read, one more than the tracker's
+       3. The R rate of later beats is KI-54.
      - allowed
-     - The ring is read one line per cycle. The budget gives this case the spare
-       cycle of the completion path, so the target holds: ``latency_cpl_to_r``
-       sweeps sizes of 4 to 256 bytes, every ring offset and both ID orders with R
-       idle and measures 12 cycles at worst (``make test``). A second ring read
-       port would remove it.
+     - The ring is read one line per cycle. The budget gives this case the
+       spare cycle of the completion path, so the target holds:
+       ``latency_cpl_to_r`` sweeps sizes of 4 to 256 bytes, every ring offset
+       and both ID orders with R idle and measures 12 cycles at worst (``make
+       test``).
    * - KI-8
      - ``lrc_axi_out`` splits posted writes at 256 bytes when MPS is larger,
        limits I/O and configuration accesses to one DW, and holds at most 64
@@ -932,13 +934,16 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        when it is empty. Back-to-back reads are counted as contention, but the cost
        is larger than the arbitration. No test.
    * - KI-38
-     - The random tests check completions other than the head one of a CPU
-       read only at its last R beat, send posted TLPs from at most eight requester
-       IDs, and set both IDO enables together.
+     - In the random tests, device writes from the requester IDs beyond the
+       first eight go to host bytes that no device read covers, and the R
+       beats of a read that timed out are checked at its last beat only. The
+       requester ID table model behind ``cp_rand_ido_replaced`` follows the
+       ``lrc_order`` unit notes and serves coverage only.
      - verification limit
-     - A too-early R beat whose write's B comes before the last beat is not seen.
-       Misses and replacements in the requester ID table of ``lrc_order`` are
-       checked by its unit test only.
+     - Every R beat of a read with data is checked against the ordering rule
+       when it is accepted, posted TLPs come from 19 requester IDs against the
+       table's 8, and the two IDO enables are drawn apart. No planted bug was
+       used to show that the per-beat check catches a too-early beat.
    * - KI-39
      - An NP request whose tag expires in the cycle before its grant is sent
        anyway.
@@ -976,22 +981,30 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - target miss
      - See KI-29.
    * - KI-46
-     - In a timeout storm the worst read answer leaves 3,063 cycles after its
-       AR at a timeout of 3,000, one cycle inside the bound (``test_timeout_storm``
-       seeds, 60 to 99 checked). An older read can still be passed by a younger one
-       when it turns ready while the younger is in the later pick steps, or while it
-       waits behind a same-ID read in the planner that is not ready yet.
+     - In a timeout storm that mixes reads answered with data and reads that
+       time out, reads are answered past the programmed timeout plus 64 cycles
+       with RREADY high: ``timeout_storm_s61``, ``s63`` and ``s64`` (expected
+       failures) answer their worst read 135, 89 and 105 cycles past the
+       timeout. ``timeout_storm_s62`` meets the bound.
      - defect
-     - Found by reasoning after the same-ID hand-over fixed the two failing seeds
-       (73 and 95). No test shows a miss of the bound.
+     - The read pick no longer passes a read that has been eligible for three
+       cycles (``dv/unit/outbound`` pick tests, worst 2,998 at a timeout of
+       3,000). The rest comes from two causes that the specification's
+       argument leaves out: a younger read that turns ready before an older
+       read expires holds R for all its beats, and data beats that span two
+       completion ring lines run at half rate (KI-54, 163 of the 172 cycles
+       lost in seed 63). Measured by ``make test``
+       (``dv/top/test_top_timeout.py``).
    * - KI-47
      - A completion released between the timeout report of its read and the
        timeout of its tag by the expiry walk is accepted without an unexpected
        completion log and its tag is freed, while the read is answered SLVERR.
      - allowed
-     - Exactly one response leaves, and the interface document states this outcome.
-       Discarding such releases would need the tag table to know the reported reads.
-       Not tested.
+     - Exactly one response leaves, and the interface document states this
+       outcome. ``completion_between_report_and_tag_timeout`` shows it at a
+       timeout of 1,024 for a 1,024-byte read completed 989 to 997 cycles
+       after its AR: SLVERR and CPL_TIMEOUT, no UNEXPECTED_CPL log, and the
+       freed tags are used again.
    * - KI-48
      - The expiry walk jumps to the answer planner's piece when it falls behind
        the planner, so it never follows the links of tags that the planner freed.
@@ -1017,21 +1030,12 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        ends such drains with a link reset. ``lrc_err`` ends every drain with a link
        reset, so it cannot happen in the block. Moving the ring's write position
        back to the start of the cut TLP would close it. Not tested.
-
    * - KI-51
      - ``lrc_axi_out`` does not check that an INCR write stays inside its 4 KB
        page. Beats past the page are written from the start of the same page.
      - protocol limit
      - AXI forbids such a burst, so only a faulty host sends one. The unit
        testbench now fails any test that sends it. The read path was not examined.
-   * - KI-52
-     - Several outbound unit tests drive W strobes outside the active byte lanes
-       of narrow beats (ECAM writes, for example strobe 0xffffffff at 0x70100020),
-       and the testbench does not check for it.
-     - verification limit
-     - Found while writing the narrow write test. The AXI rule for narrow beats is
-       not checked by the bus model.
-
    * - KI-53
      - ``make test`` with two jobs has not been timed, so the time of ``.ci/run``
        on a machine with two cores is an estimate (75 to 85 minutes, from the CPU
@@ -1039,6 +1043,20 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - verification limit
      - The machine was shared while the parts were measured, and a run at two jobs
        did not fit beside the final run on eight cores.
+   * - KI-54
+     - A read whose data sits in the completion ring off a 64-byte line
+       boundary runs R at half rate. After a 60-byte read leaves the ring 15
+       DWs into a line, a 4 KB read takes 127 cycles for its 64 beats from the
+       first RVALID, 32.25 B per cycle against the target of 48
+       (``r_rate_after_unaligned_completion``, expected failure). After an
+       aligned read the same read takes 65 cycles, 63.02 B per cycle.
+     - target miss
+     - A beat whose DWs span two ring lines needs two ring reads, and the ring
+       gives one line per cycle. Every completion with data whose length is
+       not a multiple of 64 bytes shifts all later data off the line boundary
+       until the next link reset. Keeping the upper line of each beat for the
+       next one would leave one ring read per beat. Measured by ``make test``
+       (``dv/top/test_top_perf.py``).
 
 Not covered
 -----------
