@@ -42,7 +42,9 @@ widths never shrink, so posted numbers stay 12 bits and tags 10 bits.
    * - ``lrc_order``
      - ``LRC_FORMAL_CONFIG`` (2 requester ID entries), queues of 2, 3 AXI
        writes outstanding, 4 requester IDs
-     - stands in for ``lrc_rx_tl`` (two arrivals a cycle, three class queues),
+     - stands in for ``lrc_rx_tl`` (two arrivals a cycle, either slot alone,
+       three class queues filled one cycle after the arrival, a completion at
+       the head in that cycle with ``cpl_head_late`` and a stale stamp),
        ``lrc_axi_in`` (in-order retirement) and the read and completion ports
    * - ``lrc_tag_table``
      - ``LRC_FORMAL_CONFIG`` (8 tags, 6 read and 2 non-posted)

@@ -125,13 +125,14 @@ switch -exact -- $design {
     lrc_output_budget {cpl_head_valid cpl_head cpl_head_stamp} 1376 $io_min
     lrc_input_budget posted_head_pop 1387 $io_min
     lrc_input_budget {np_head_pop cpl_head_pop} 1500 $io_min
-    # The arrivals of a beat are stamped by lrc_order in the same cycle. Here
-    # they take 1497 ps after the ring room check, and the stamps 121 ps to
-    # the queue registers. That leaves lrc_order 174 ps for a stamp lookup of
-    # 670 ps and a table update of 951 ps, so the path misses the clock in the
-    # full design as well, and the miss is shown in the run of lrc_order.
-    lrc_output_budget arrival 350 $io_min
-    lrc_input_budget arrival_stamp 1700 $io_min
+    # The arrivals leave at 1497 ps, after the ring room check, and lrc_order
+    # only registers them. Their stamps come back in the next cycle from the
+    # arrival register there and are written into the completion queue front
+    # and the delayed RAM write through its ECC encoder.
+    lrc_output_budget arrival 250 $io_min
+    lrc_input_budget arrival_stamp 850 $io_min
+    # the late flag of the completion head compares queue registers
+    lrc_output_budget cpl_head_late $reg_rest $io_min
   }
   lrc_order {
     # the counterparts of the lrc_rx_tl budgets above
@@ -142,8 +143,9 @@ switch -exact -- $design {
     # write_ready of lrc_axi_in, at most 663 ps there, runs on to the pop
     lrc_input_budget write_ready 700 $io_min
     lrc_output_budget {np_head_pop cpl_head_pop} 376 $io_min
-    lrc_input_budget arrival 1526 $io_min
-    lrc_output_budget arrival_stamp 176 $io_min
+    lrc_input_budget arrival 1626 $io_min
+    lrc_output_budget arrival_stamp 1026 $io_min
+    lrc_input_budget cpl_head_late $reg_max $io_min
   }
   lrc_tag_tracker {
     # the completion lookups come from registers in lrc_dl_rx

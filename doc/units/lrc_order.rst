@@ -21,9 +21,15 @@ last posted entry that arrived, that left (handed to lrc_axi_in or delivered to
 lrc_cfg) and that retired. The first posted TLP after reset or ``link_reset``
 gets number 1, so a stamp of 0 is met from the start.
 
-lrc_rx_tl reports up to two committed TLPs a cycle on ``arrival``, slot 0
-first, in the order their verdicts arrived. The stamp comes back in the same
-cycle on ``arrival_stamp``, and lrc_rx_tl stores it with the queue entry.
+lrc_rx_tl reports up to two committed TLPs a cycle on ``arrival``, in the
+order their verdicts arrived. Each arrival sits in the slot of its event in
+lrc_rx_tl, so slot 1 can be valid without slot 0, and slot 0 is the older one
+when both are valid. The arrivals leave lrc_rx_tl late in the cycle, after its
+ring room check, so this unit registers them before any logic
+(``arrival_q``). Numbering, the table update and the stamps are all worked
+out from that register in the next cycle, and the stamp of each slot goes back
+on ``arrival_stamp`` in that cycle, when lrc_rx_tl stores it with the queue
+entry.
 
 - A posted arrival takes the next number and updates the requester ID table.
 - A non-posted or completion arrival is stamped with the number of the last
@@ -43,18 +49,33 @@ after the entry's number retires, and a hit on a met entry returns the current
 retired number, so every stamp lies between the retired and the arrived
 number.
 
-Stamps are formed from the registered table and counters, so the table
-update of the cycle is not on the stamp path. The effect of a posted arrival
-in slot 0 on slot 1 (the next number, a refreshed entry of the same ID, or the
-entry it replaces) is worked out beside the lookup. Valid entries never share
-an ID (an assertion checks it), so the hit entry is picked with an AND-OR
-instead of a priority chain. The path from ``arrival`` to ``arrival_stamp`` is
-therefore a 16-bit ID compare and a few selects. It runs from lrc_rx_tl
-through this unit and back within one cycle, and the SDC gives its four ports
-their own budgets (see the synthesis notes).
+Stamps are formed from the registered arrivals, table, counters and IDO
+enables, so the table update of the cycle is not on the stamp path. The
+effect of a posted arrival in slot 0 on slot 1 (the next number, a refreshed
+entry of the same ID, or the entry it replaces) is worked out beside the
+lookup. Valid entries never share an ID (an assertion checks it), so the hit
+entry is picked with an AND-OR instead of a priority chain. The IDO enables
+are copied from ``settings`` into registers that load in every cycle, so an
+enable written by software applies to arrivals from the next cycle on.
+
+Because the posted counter counts an arrival one cycle late, the unit relies
+on lrc_rx_tl to show a posted TLP at the posted head no earlier than two
+cycles after its arrival (event register, then queue front), so that it is
+counted before it can leave. An assertion checks that every pop finds an
+arrived entry that has not left.
+
+A completion is pushed into its queue in the cycle of its arrival and can be
+at the head one cycle later, before its stamp is stored. lrc_rx_tl then raises
+``cpl_head_late``, and this unit takes the stamp of the first completion among
+the registered arrivals instead of ``cpl_head_stamp``. Non-posted requests are
+queued one cycle after their arrival with the stamp already known.
 
 A stamp is met when it is not in the window of numbers that arrived but have
 not retired: ``stamp - retired`` is zero or larger than ``arrived - retired``.
+The arrived number used here includes the posted arrivals of the registered
+slots (``posted_arrived_next``), so that a completion stamped behind a posted
+write of the same beat is held even though that write is counted only at the
+clock edge.
 A stamp so old that it aliases back into the window only delays its entry
 until the window moves past it. It never releases an entry early.
 
@@ -129,10 +150,10 @@ Ports
      - one-cycle pulse with the message code of an INTx message, to lrc_cfg
    * - ``arrival``
      - in
-     - up to two committed TLPs a cycle from lrc_rx_tl (``arrival_t``), slot 0 older
+     - up to two committed TLPs a cycle from lrc_rx_tl (``arrival_t``), slot 0 older, registered here
    * - ``arrival_stamp``
      - out
-     - stamp for each arrival slot, combinational (``stamp_t``)
+     - stamp for each slot of the previous cycle's arrivals, from registers (``stamp_t``)
    * - ``posted_head_valid``, ``posted_head``, ``posted_head_pop``
      - in/in/out
      - posted queue head (``inbound_request_t``), removed when ``posted_head_pop`` is high. Each pop returns one posted header credit.
@@ -142,6 +163,9 @@ Ports
    * - ``cpl_head_valid``, ``cpl_head``, ``cpl_head_stamp``, ``cpl_head_pop``
      - in/in/in/out
      - completion queue head (``cpl_release_t``) with its stamp
+   * - ``cpl_head_late``
+     - in
+     - the completion head was pushed in the previous cycle, and its stamp is the one on ``arrival_stamp``
    * - ``order_idle``
      - out
      - no output register holds an entry
@@ -155,7 +179,9 @@ Latency
 A head that is valid in cycle n and whose rule holds is on its output port in
 cycle n+1. With lrc_rx_tl this gives four cycles from the beat that carries a
 completion's verdict to ``cpl_release_valid``, within the receive budget of
-lrc_rx_tl 3 and lrc_order 1. A retirement in cycle n can release a stamped
+lrc_rx_tl 3 and lrc_order 1. Stamping in the cycle after the arrival adds no
+cycle, because the completion's stamp reaches the release through
+``cpl_head_late`` in the cycle in which its head first shows. A retirement in cycle n can release a stamped
 head in cycle n+1, on the port in cycle n+2.
 
 Drain
@@ -173,7 +199,8 @@ Assertions
 - A retirement never arrives when every handed-on entry has retired.
 - The posted window (arrived minus retired) stays below 2048.
 - Every stamp lies between the retired and the arrived number.
-- Arrival slot 1 is used only with slot 0.
+- A posted pop always finds an arrived entry that has not left.
+- With ``cpl_head_late``, a completion is among the registered arrivals.
 - Output handshakes hold their value until accepted, and pops are made only of
   valid heads.
 
@@ -184,7 +211,10 @@ The unit testbench is ``dv/unit/receive`` (``cocotb_order.py``), run with
 ``.venv/bin/python -m pytest -q dv/unit/receive -k order``. It plays lrc_rx_tl,
 lrc_axi_in, lrc_tag_tracker and lrc_cfg against a Python model written from
 the rules above (``order_model.py``) and checks every release against the
-retirements seen so far. It covers:
+retirements seen so far. Like lrc_rx_tl, it shows posted and non-posted
+entries at their heads two cycles after the arrival and completions one
+cycle after it, with ``cpl_head_late`` and a random stale stamp, and it
+sometimes sends a single arrival in slot 1. It covers:
 
 - random mixes of every row of the table, with and without RO and IDO, under
   random backpressure and B delay;
@@ -194,4 +224,7 @@ retirements seen so far. It covers:
 - each of the read and completion ports held off for a whole run while every
   posted write completes, and RO completions passing held writes;
 - exact IDO stamps with ten requester IDs, including two table misses;
+- a completion in slot 1 behind a write in slot 0 of the same cycle, at the
+  head one cycle later with a stale stamp on ``cpl_head_stamp``, with and
+  without IDO;
 - drain and ``link_reset``.

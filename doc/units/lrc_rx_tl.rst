@@ -45,14 +45,16 @@ We run five stages, each one cycle long.
    * - commit
      - Checks the room of each ring against copies of its pointers, decides
        rollback, append and commit, gives each TLP its ring position, reports
-       arrivals to lrc_order and pushes completions with their stamps.
+       arrivals to lrc_order and pushes completions.
    * - ring write
      - Rotates each TLP's payload into place and hands the append, commit and
        rollback to the rings, which rotate the line by the write offset and
        write the SRAM.
    * - buffer
-     - Takes the ECRC results, pushes posted, non-posted, UR/CA and error
-       message entries, marks completions that failed ECRC, and reports errors.
+     - Takes the ECRC results and the stamps of the commit stage's arrivals,
+       pushes posted, non-posted, UR/CA and error message entries, writes the
+       stamps into the completions and marks those that failed ECRC, and
+       reports errors.
 
 Every stage is registered. A completion is in the completion queue, visible
 to lrc_order, three cycles after the beat that carries its verdict, and on
@@ -60,6 +62,17 @@ to lrc_order, three cycles after the beat that carries its verdict, and on
 cycles, plus the one register of its testbench that stands in for the check
 stage of lrc_dl_rx. Posted and non-posted entries become visible one cycle
 later than completions, because they wait for the ECRC result.
+
+An arrival is reported in the slot of its event, so slot 1 carries the second
+TLP of the beat that ends here even when the first is not an arrival (a UR
+request or an error message). lrc_order registers the arrivals and returns
+their stamps on ``arrival_stamp`` one cycle later, when the events are in the
+buffer stage. The stamp of event slot s is then taken from slot s. A
+non-posted entry is pushed with its stamp. A completion was pushed in the
+commit stage, so its stamp is written into the queue one cycle after the
+push, the way the ECRC flag is. If that completion is already the head, the
+queue raises ``cpl_head_late`` and lrc_order uses the stamp from its own
+``arrival_stamp`` instead of ``cpl_head_stamp``.
 
 The stream and its verdicts reach the unit in the same cycle, so the check
 stage adds one cycle between the verdict beat and ``cpl_release``. The tag
@@ -257,7 +270,8 @@ Queues
      - stamp and ``inbound_request_t``
    * - completion
      - 512
-     - stamp, ``cpl_release_t`` and an ECRC flag merged into EP at the head
+     - stamp written one cycle after the push, ``cpl_release_t`` and an ECRC
+       flag merged into EP at the head
    * - UR and CA completions
      - 128
      - Requester ID, tag, attributes, status, Byte Count, Lower Address, NP
@@ -270,7 +284,10 @@ Each queue takes two pushes a cycle. It keeps a four-entry flop front that
 holds the head and two single-port RAM banks (``lrc_ram``) by entry parity
 behind it. A push goes straight to the front while nothing older is in the
 RAM, so an empty queue shows a new entry in the next cycle. Writes to the RAM
-are made one cycle after the push, once the ECRC flag is known, and reads fill
+are made one cycle after the push, once the ECRC flag and the stamp are
+known, and the flop front takes both in the same cycle. The ECRC flag is also
+merged into the head, but the stamp is not, to keep the stamp path from
+lrc_order away from the head. Reads fill
 the front in the cycles a bank is not written. Two pushes every cycle can
 delay reads until the pushes pause, which the credits bound.
 
@@ -408,7 +425,7 @@ Ports
      - ECC events of the rings
    * - ``arrival``, ``arrival_stamp``
      - out/in
-     - committed TLPs to lrc_order and their stamps in the same cycle
+     - committed TLPs to lrc_order in the slots of their events, and their stamps one cycle later
    * - ``posted_head_valid``, ``posted_head``, ``posted_head_pop``
      - out/out/in
      - posted queue head
@@ -418,6 +435,9 @@ Ports
    * - ``cpl_head_valid``, ``cpl_head``, ``cpl_head_stamp``, ``cpl_head_pop``
      - out/out/out/in
      - completion queue head
+   * - ``cpl_head_late``
+     - out
+     - the completion head was pushed in the previous cycle, so its stamp is not yet in ``cpl_head_stamp``
    * - ``order_idle``
      - in
      - lrc_order holds no entry, for ``receive_empty``
@@ -446,6 +466,8 @@ Assertions
 - The rings never refuse an append, and their pointers follow the commit
   stage's copies one cycle later.
 - Every TLP that needs an ECRC result has one in the buffer stage.
+- Every arrival is an event in the same slot.
+- Only the older push of a cycle can be a queue's head in the next cycle.
 - The completion ring takes data only of expected completions.
 
 Verification

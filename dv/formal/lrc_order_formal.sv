@@ -3,7 +3,7 @@ module lrc_order_formal
   import lrc_pkg::*;
   import lrc_receive_pkg::*;
 #(
-    localparam int unsigned CHOICE_BITS = 30
+    localparam int unsigned CHOICE_BITS = 43
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -98,6 +98,7 @@ module lrc_order_formal
   logic                            cpl_head_valid;
   cpl_release_t                    cpl_head;
   stamp_t                          cpl_head_stamp;
+  logic                            cpl_head_late;
   logic                            cpl_head_pop;
   logic                            order_idle;
 
@@ -132,6 +133,7 @@ module lrc_order_formal
       .cpl_head_valid   (cpl_head_valid),
       .cpl_head         (cpl_head),
       .cpl_head_stamp   (cpl_head_stamp),
+      .cpl_head_late    (cpl_head_late),
       .cpl_head_pop     (cpl_head_pop),
       .order_idle       (order_idle)
   );
@@ -184,80 +186,151 @@ module lrc_order_formal
 
   assign posted_front = posted_queue[0];
   assign np_front     = np_queue[0];
-  assign cpl_front    = cpl_queue[0];
   assign unretired    = wait_t'(posted_count) + wait_t'(write_busy) + wait_t'(issued);
 
   // ARRIVALS
-  // Slot 1 is used only with slot 0, and only while its queue has room for both.
-  arrival_class_e [ARRIVALS-1:0] kind;
-  logic           [ARRIVALS-1:0] wanted;
-  logic           [ARRIVALS-1:0] fits;
-  logic           [ARRIVALS-1:0] arriving_posted;
-  logic           [ARRIVALS-1:0][1:0] arrival_id;
+  // The unit registers its arrivals and stamps them in the next cycle, so the
+  // stand-in queues take them from a copy of that register (pending). A new
+  // arrival is offered only while its queue has room for it on top of the
+  // pending ones. Slot 1 may come without slot 0.
+  typedef logic [2:0] fill_t;
 
-  function automatic count_t room(input arrival_class_e class_kind, input count_t posted,
-                                  input count_t np, input count_t cpl);
+  arrival_class_e [ARRIVALS-1:0]      kind;
+  logic           [ARRIVALS-1:0]      wanted;
+  logic           [ARRIVALS-1:0]      fits;
+  arrival_t       [ARRIVALS-1:0]      pending;
+  logic           [ARRIVALS-1:0]      arriving_posted;
+  logic           [ARRIVALS-1:0][1:0] arrival_id;
+  fill_t                              pending_posted;
+  fill_t                              pending_np;
+  fill_t                              pending_cpl;
+
+  function automatic fill_t pending_of(input arrival_t [ARRIVALS-1:0] held,
+                                       input arrival_class_e class_kind);
+    fill_t count;
+    count = '0;
+    for (int slot = 0; slot < ARRIVALS; slot++) begin
+      if (held[slot].valid && held[slot].kind == class_kind) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic fill_t room(input arrival_class_e class_kind);
     case (class_kind)
-      ARRIVAL_POSTED: return count_t'(DEPTH) - posted;
-      ARRIVAL_NP: return count_t'(DEPTH) - np;
-      default: return count_t'(DEPTH) - cpl;
+      ARRIVAL_POSTED: return fill_t'(DEPTH) - fill_t'(posted_count) - pending_posted;
+      ARRIVAL_NP: return fill_t'(DEPTH) - fill_t'(np_count) - pending_np;
+      default: return fill_t'(DEPTH) - fill_t'(cpl_count) - pending_cpl;
     endcase
   endfunction
 
+  assign pending_posted = pending_of(pending, ARRIVAL_POSTED);
+  assign pending_np     = pending_of(pending, ARRIVAL_NP);
+  assign pending_cpl    = pending_of(pending, ARRIVAL_CPL);
+
   always_comb begin
     for (int slot = 0; slot < ARRIVALS; slot++) begin
-      kind[slot]       = arrival_class_e'(choice[slot*7+:2]);
-      wanted[slot]     = choice[slot*7+:2] != 2'd3;
-      arrival_id[slot] = choice[slot*7+2+:2];
+      kind[slot]   = arrival_class_e'(choice[slot*7+:2]);
+      wanted[slot] = choice[slot*7+:2] != 2'd3;
     end
-    fits[0] = wanted[0] && room(kind[0], posted_count, np_count, cpl_count) >= 2'd1;
-    fits[1] = fits[0] && wanted[1] &&
-        room(kind[1], posted_count, np_count, cpl_count) >= ((kind[1] == kind[0]) ? 2'd2 : 2'd1);
+    fits[0] = wanted[0] && room(kind[0]) >= 3'd1;
+    fits[1] = wanted[1] && room(kind[1]) >= ((fits[0] && kind[1] == kind[0]) ? 3'd2 : 3'd1);
+    arrival = '0;
     for (int slot = 0; slot < ARRIVALS; slot++) begin
-      arrival[slot].valid   = fits[slot];
-      arrival[slot].kind    = kind[slot];
-      arrival[slot].id      = 16'(arrival_id[slot]);
-      arrival[slot].ido     = choice[slot*7+4];
-      arrival[slot].ro      = choice[slot*7+5];
-      arriving_posted[slot] = fits[slot] && kind[slot] == ARRIVAL_POSTED;
+      if (fits[slot]) begin
+        arrival[slot].valid = 1'b1;
+        arrival[slot].kind  = kind[slot];
+        arrival[slot].id    = 16'(choice[slot*7+2+:2]);
+        arrival[slot].ido   = choice[slot*7+4];
+        arrival[slot].ro    = choice[slot*7+5];
+      end
     end
   end
 
-  // What each arrival waits for, counted after this cycle's retirements
-  waiting_entry_t [ARRIVALS-1:0] waiting;
-  wait_t                         id_ahead_next[IDS];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      pending <= arrival;
+    end
+  end
 
   always_comb begin
-    wait_t last;
-    last = less(unretired, retiring);
-    for (int id = 0; id < IDS; id++) begin
-      id_ahead_next[id] = less(id_ahead[id], retiring);
-    end
     for (int slot = 0; slot < ARRIVALS; slot++) begin
-      logic ido;
-      ido           = 1'b0;
-      waiting[slot] = '0;
-      if (arriving_posted[slot]) begin
-        last                          = last + 1'b1;
-        id_ahead_next[arrival_id[slot]] = last;
-      end else begin
-        ido = choice[slot*7+4] &&
-            ((kind[slot] == ARRIVAL_NP) ? ido_request_enable : ido_completion_enable);
-        waiting[slot].stamp = arrival_stamp[slot];
-        waiting[slot].age   = age_t'(slot == 0 && arriving_posted[1]);
-        if (kind[slot] == ARRIVAL_CPL && choice[slot*7+5]) begin
-          waiting[slot].exact   = 1'b1;
-          waiting[slot].relaxed = 1'b1;
-          waiting[slot].ahead   = '0;
-        end else if (ido) begin
-          waiting[slot].ahead = id_ahead_next[arrival_id[slot]];
+      arrival_id[slot]      = pending[slot].id[1:0];
+      arriving_posted[slot] = pending[slot].valid && pending[slot].kind == ARRIVAL_POSTED;
+    end
+  end
+
+  // What each pending arrival waits for. View 1 counts this cycle's
+  // retirements and is what the queues store. View 0 does not, and is what a
+  // completion at the head in this cycle is held to, because the unit sees
+  // this cycle's retirements only at the clock edge.
+  waiting_entry_t [1:0][ARRIVALS-1:0] waiting;
+  wait_t          [1:0][     IDS-1:0] id_ahead_view;
+  wait_t                              id_ahead_next [IDS];
+
+  for (genvar view = 0; view < 2; view++) begin : g_view
+    always_comb begin
+      wait_t last;
+      logic [1:0] step;
+      step = (view == 1) ? retiring : 2'd0;
+      last = less(unretired, step);
+      for (int id = 0; id < IDS; id++) begin
+        id_ahead_view[view][id] = less(id_ahead[id], step);
+      end
+      for (int slot = 0; slot < ARRIVALS; slot++) begin
+        logic ido;
+        ido                 = 1'b0;
+        waiting[view][slot] = '0;
+        if (arriving_posted[slot]) begin
+          last                                = last + 1'b1;
+          id_ahead_view[view][arrival_id[slot]] = last;
         end else begin
-          waiting[slot].exact = 1'b1;
-          waiting[slot].ahead = last;
+          ido = pending[slot].ido &&
+              ((pending[slot].kind == ARRIVAL_NP) ? ido_request_enable : ido_completion_enable);
+          waiting[view][slot].stamp = arrival_stamp[slot];
+          waiting[view][slot].age   = age_t'(slot == 0 && arriving_posted[1]);
+          if (pending[slot].kind == ARRIVAL_CPL && pending[slot].ro) begin
+            waiting[view][slot].exact   = 1'b1;
+            waiting[view][slot].relaxed = 1'b1;
+            waiting[view][slot].ahead   = '0;
+          end else if (ido) begin
+            waiting[view][slot].ahead = id_ahead_view[view][arrival_id[slot]];
+          end else begin
+            waiting[view][slot].exact = 1'b1;
+            waiting[view][slot].ahead = last;
+          end
         end
       end
     end
   end
+
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      id_ahead_next[id] = id_ahead_view[1][id];
+    end
+  end
+
+  // LATE COMPLETION HEAD
+  // lrc_rx_tl pushes a completion at its arrival, so with an empty queue the
+  // first pending completion is already the head. Its stamp is not in the
+  // queue yet, and the queue shows a stale one from choice instead.
+  logic           late_slot;
+  logic           late_valid;
+  waiting_entry_t late_entry;
+
+  assign late_slot  = !(pending[0].valid && pending[0].kind == ARRIVAL_CPL);
+  assign late_valid = cpl_count == '0 && pending[late_slot].valid &&
+      pending[late_slot].kind == ARRIVAL_CPL;
+
+  always_comb begin
+    late_entry     = waiting[0][late_slot];
+    late_entry.seq = cpl_seq;
+  end
+
+  assign cpl_front = late_valid ? late_entry : cpl_queue[0];
 
   // HEADS
   always_comb begin
@@ -277,9 +350,10 @@ module lrc_order_formal
 
   assign posted_head_valid = posted_count != '0;
   assign np_head_valid     = np_count != '0;
-  assign cpl_head_valid    = cpl_count != '0;
+  assign cpl_head_valid    = cpl_count != '0 || late_valid;
+  assign cpl_head_late     = late_valid;
   assign np_head_stamp     = np_front.stamp;
-  assign cpl_head_stamp    = cpl_front.stamp;
+  assign cpl_head_stamp    = late_valid ? stamp_t'(choice[30+:$bits(stamp_t)]) : cpl_front.stamp;
 
   // QUEUE UPDATE
   logic posted_pop;
@@ -350,7 +424,7 @@ module lrc_order_formal
         np_next[0] = np_next[1];
         np_fill    = np_fill - 1'b1;
       end
-      if (cpl_head_pop && cpl_head_valid) begin
+      if (cpl_head_pop && cpl_head_valid && !late_valid) begin
         cpl_next[0] = cpl_next[1];
         cpl_fill    = cpl_fill - 1'b1;
       end
@@ -360,8 +434,8 @@ module lrc_order_formal
       np_seq_next     = np_seq;
       cpl_seq_next    = cpl_seq;
       for (int slot = 0; slot < ARRIVALS; slot++) begin
-        if (fits[slot]) begin
-          case (kind[slot])
+        if (pending[slot].valid) begin
+          case (pending[slot].kind)
             ARRIVAL_POSTED: begin
               posted_next[posted_fill[0]] = '{
                   seq: posted_seq_next,
@@ -374,16 +448,19 @@ module lrc_order_formal
               posted_seq_next = posted_seq_next + 1'b1;
             end
             ARRIVAL_NP: begin
-              np_next[np_fill[0]]     = waiting[slot];
+              np_next[np_fill[0]]     = waiting[1][slot];
               np_next[np_fill[0]].seq = np_seq_next;
               np_fill                 = np_fill + 1'b1;
               np_seq_next             = np_seq_next + 1'b1;
             end
             default: begin
-              cpl_next[cpl_fill[0]]     = waiting[slot];
-              cpl_next[cpl_fill[0]].seq = cpl_seq_next;
-              cpl_fill                  = cpl_fill + 1'b1;
-              cpl_seq_next              = cpl_seq_next + 1'b1;
+              // a late head taken in this cycle never enters the queue
+              if (!(late_valid && cpl_head_pop && slot == int'(late_slot))) begin
+                cpl_next[cpl_fill[0]]     = waiting[1][slot];
+                cpl_next[cpl_fill[0]].seq = cpl_seq_next;
+                cpl_fill                  = cpl_fill + 1'b1;
+              end
+              cpl_seq_next = cpl_seq_next + 1'b1;
             end
           endcase
         end
@@ -503,6 +580,9 @@ module lrc_order_formal
     logic [IDS-1:0] id_limit;
     logic [CFG.ido_entries-1:0] table_match;
     logic drain_idle;
+    logic arrival_register;
+    logic [ARRIVALS-1:0] pending_shape;
+    logic ido_copy;
   } checks_t;
 
   checks_t holds;
@@ -587,8 +667,9 @@ module lrc_order_formal
   assign holds.left_count   = left_number - retired_number ==
       posted_number_t'(issued) + posted_number_t'(write_busy);
   assign holds.queued_count = arrived_number - left_number == posted_number_t'(posted_count);
-  assign holds.fill_limits  = posted_count <= 2'(DEPTH) && np_count <= 2'(DEPTH) &&
-      cpl_count <= 2'(DEPTH);
+  assign holds.fill_limits  = fill_t'(posted_count) + pending_posted <= fill_t'(DEPTH) &&
+      fill_t'(np_count) + pending_np <= fill_t'(DEPTH) &&
+      fill_t'(cpl_count) + pending_cpl <= fill_t'(DEPTH);
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_waiting
     assign holds.np_stamp[entry]  = np_count <= 2'(entry) ||
@@ -603,6 +684,26 @@ module lrc_order_formal
 
   // the unit registers the drain, which is held low here
   assign holds.drain_idle = u_order.drain_q == '0;
+
+  // the unit's arrival register holds the pending arrivals
+  assign holds.arrival_register = u_order.arrival_q == pending;
+
+  // The unit's copy of the IDO enables follows them from the second cycle
+  // after reset, and nothing is stamped before.
+  logic reset_done;
+
+  always_ff @(posedge clk) reset_done <= rst_n;
+
+  assign holds.ido_copy = reset_done ?
+      u_order.ido_request_enable == ido_request_enable &&
+      u_order.ido_completion_enable == ido_completion_enable :
+      pending == '0;
+
+  for (genvar slot = 0; slot < ARRIVALS; slot++) begin : g_pending
+    assign holds.pending_shape[slot] = pending[slot].valid ?
+        pending[slot].kind != arrival_class_e'(2'd3) && pending[slot].id[15:2] == '0 :
+        pending[slot] == '0;
+  end
 
   for (genvar entry = 0; entry < CFG.ido_entries; entry++) begin : g_table
     logic [1:0] table_id;

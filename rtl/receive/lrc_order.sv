@@ -30,9 +30,9 @@ module lrc_order
     // INTx messages to lrc_cfg in their posted turn
     output logic                            intx_valid,
     output logic             [         7:0] intx_code,
-    // committed TLPs from lrc_rx_tl in arrival order, stamped in the same cycle
+    // committed TLPs from lrc_rx_tl in arrival order, stamped in the next cycle
     input  arrival_t         [ARRIVALS-1:0] arrival,
-    output stamp_t           [ARRIVALS-1:0] arrival_stamp,
+    output stamp_t           [ARRIVALS-1:0] arrival_stamp,      // for last cycle's arrivals
     // committed class queue heads from lrc_rx_tl
     input  logic                            posted_head_valid,
     input  inbound_request_t                posted_head,
@@ -44,6 +44,7 @@ module lrc_order
     input  logic                            cpl_head_valid,
     input  cpl_release_t                    cpl_head,
     input  stamp_t                          cpl_head_stamp,
+    input  logic                            cpl_head_late,      // stamp still on arrival_stamp
     output logic                            cpl_head_pop,
     output logic                            order_idle
 );
@@ -78,6 +79,37 @@ module lrc_order
   end
 
   // ===========================================================================
+  // IDO ENABLES
+  // ===========================================================================
+  // The enables are registered so that the stamps of the next cycle come from
+  // registers only. They change only by software, and the copy is loaded in
+  // every cycle, reset included, so it needs no reset of its own.
+  logic ido_request_enable;
+  logic ido_completion_enable;
+
+  always_ff @(posedge clk) begin
+    ido_request_enable <= settings.ido_request_enable;
+    ido_completion_enable <= settings.ido_completion_enable;
+  end
+
+  // ===========================================================================
+  // ARRIVAL REGISTER
+  // ===========================================================================
+  // Arrivals leave lrc_rx_tl late in the cycle, after its ring room check, so
+  // they are registered here before any logic and numbered and stamped in the
+  // next cycle. Nothing is gated by the drain here, because lrc_rx_tl drops
+  // the arrivals of a flush itself.
+  arrival_t [ARRIVALS-1:0] arrival_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_q <= '0;
+    end else begin
+      arrival_q <= arrival;
+    end
+  end
+
+  // ===========================================================================
   // POSTED COUNTERS
   // ===========================================================================
   posted_number_t posted_arrived;  // number of the last posted TLP committed
@@ -107,11 +139,11 @@ module lrc_order
     posted_arrived_next = posted_arrived;
 
     for (int slot = 0; slot < ARRIVALS; slot++) begin
-      if (arrival[slot].valid && arrival[slot].kind == ARRIVAL_POSTED) begin
+      if (arrival_q[slot].valid && arrival_q[slot].kind == ARRIVAL_POSTED) begin
         found = 1'b0;
         posted_arrived_next = posted_arrived_next + 1'b1;
         for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
-          if (ido_table_next[entry].valid && ido_table_next[entry].id == arrival[slot].id) begin
+          if (ido_table_next[entry].valid && ido_table_next[entry].id == arrival_q[slot].id) begin
             ido_table_next[entry].number = posted_arrived_next;
             ido_table_next[entry].met = 1'b0;
             found = 1'b1;
@@ -121,7 +153,7 @@ module lrc_order
           ido_table_next[ido_replace_next] = '{
               valid: 1'b1,
               met: 1'b0,
-              id: arrival[slot].id,
+              id: arrival_q[slot].id,
               number: posted_arrived_next
           };
           ido_replace_next = (ido_replace_next == TABLE_INDEX_BITS'(TABLE_ENTRIES - 1)) ?
@@ -134,21 +166,21 @@ module lrc_order
   // STAMPS
   // Stamps are taken from the registered table and counters, with the effect
   // of a posted arrival in slot 0 on slot 1 worked out beside the lookup, so
-  // the stamp does not wait for the table update. A met entry, or one whose
-  // number retires in this cycle, stamps with the retired number.
+  // the stamp does not wait for the table update. A met entry stamps with the
+  // retired number. Slot 1 can be valid without slot 0.
   logic [ARRIVALS-1:0][TABLE_ENTRIES-1:0] table_hit;
   posted_number_t [TABLE_ENTRIES-1:0] entry_stamp;
   logic slot0_posted;
   logic same_id;
 
-  assign slot0_posted = arrival[0].valid && arrival[0].kind == ARRIVAL_POSTED;
-  assign same_id = arrival[0].id == arrival[1].id;
+  assign slot0_posted = arrival_q[0].valid && arrival_q[0].kind == ARRIVAL_POSTED;
+  assign same_id = arrival_q[0].id == arrival_q[1].id;
 
   always_comb begin
     for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
       entry_stamp[entry] = ido_table[entry].met ? posted_retired : ido_table[entry].number;
       for (int slot = 0; slot < ARRIVALS; slot++) begin
-        table_hit[slot][entry] = ido_table[entry].valid && ido_table[entry].id == arrival[slot].id;
+        table_hit[slot][entry] = ido_table[entry].valid && ido_table[entry].id == arrival_q[slot].id;
       end
     end
   end
@@ -160,11 +192,11 @@ module lrc_order
       logic use_ido;
       logic replaced;
       overall = (slot == 1 && slot0_posted) ? posted_arrived + 1'b1 : posted_arrived;
-      use_ido = arrival[slot].ido && ((arrival[slot].kind == ARRIVAL_NP) ?
-          settings.ido_request_enable : settings.ido_completion_enable);
+      use_ido = arrival_q[slot].ido && ((arrival_q[slot].kind == ARRIVAL_NP) ?
+          ido_request_enable : ido_completion_enable);
       replaced = slot == 1 && slot0_posted && table_hit[0] == '0 && table_hit[1][ido_replace];
-      if (arrival[slot].valid && arrival[slot].kind != ARRIVAL_POSTED) begin
-        arrival_stamp[slot].stamped = !(arrival[slot].kind == ARRIVAL_CPL && arrival[slot].ro);
+      if (arrival_q[slot].valid && arrival_q[slot].kind != ARRIVAL_POSTED) begin
+        arrival_stamp[slot].stamped = !(arrival_q[slot].kind == ARRIVAL_CPL && arrival_q[slot].ro);
         arrival_stamp[slot].number  = overall;
         if (use_ido && !replaced) begin
           if (slot == 1 && slot0_posted && same_id) begin
@@ -201,7 +233,9 @@ module lrc_order
 
   // A stamp is met once its number has left the window of posted entries
   // committed but not yet retired. A stamp so old that it aliases into the
-  // window only waits longer, it is never released early.
+  // window only waits longer, it is never released early. The window is taken
+  // up to posted_arrived_next, because a completion stamped in this cycle can
+  // follow a posted write in slot 0 that is counted only at the clock edge.
   function automatic logic stamp_met(input stamp_t stamp, input posted_number_t retired,
                                      input posted_number_t arrived);
     posted_number_t distance;
@@ -221,9 +255,30 @@ module lrc_order
   logic write_slot_free;
   logic intx_fire;
 
+  // The window compares are split into 16-bit pieces formed side by side,
+  // because a 64-bit compare synthesized as one carry chain is the longest
+  // part of the path from the posted head to its pop.
+  function automatic logic at_least(input logic [63:0] value, input logic [63:0] bound);
+    logic [3:0] above;
+    logic [3:0] equal;
+    logic result;
+    for (int piece = 0; piece < 4; piece++) begin
+      above[piece] = value[16*piece+:16] > bound[16*piece+:16];
+      equal[piece] = value[16*piece+:16] == bound[16*piece+:16];
+    end
+    result = 1'b1;
+    for (int piece = 0; piece < 4; piece++) begin
+      result = above[piece] || (equal[piece] && result);
+    end
+    return result;
+  endfunction
+
   assign posted_is_intx = hdr_is_msg(posted_head.hdr.fmt_type);
-  assign posted_is_msi = !posted_head.no_write && !posted_is_intx &&
-      posted_head.hdr.address >= settings.msi_base && posted_head.hdr.address <= settings.msi_limit;
+  assign posted_is_msi = !posted_head.no_write && !posted_is_intx && at_least(
+      posted_head.hdr.address, settings.msi_base
+  ) && at_least(
+      settings.msi_limit, posted_head.hdr.address
+  );
   assign posted_all_retired = posted_retired == posted_left;
   assign write_slot_free = !write_valid || write_ready;
 
@@ -287,15 +342,24 @@ module lrc_order
   // ===========================================================================
   // READ AND COMPLETION RELEASE
   // ===========================================================================
-  logic read_load;
-  logic cpl_load;
+  logic   read_load;
+  logic   cpl_load;
+  logic   late_slot;  // arrival slot of the first completion of last cycle
+  stamp_t cpl_stamp;
+
+  // LATE COMPLETION STAMP
+  // A completion at the head in the cycle after its commit has its stamp
+  // only here, on arrival_stamp. lrc_rx_tl pushes the completions of a beat
+  // in slot order, so it is the first completion among the registered arrivals.
+  assign late_slot = !(arrival_q[0].valid && arrival_q[0].kind == ARRIVAL_CPL);
+  assign cpl_stamp = cpl_head_late ? arrival_stamp[late_slot] : cpl_head_stamp;
 
   assign read_load = np_head_valid && !drain_q.drain && (!read_valid || read_ready) && stamp_met(
-      np_head_stamp, posted_retired, posted_arrived
+      np_head_stamp, posted_retired, posted_arrived_next
   );
   assign cpl_load = cpl_head_valid && !drain_q.drain && (!cpl_release_valid || cpl_release_ready) &&
       stamp_met(
-      cpl_head_stamp, posted_retired, posted_arrived
+      cpl_stamp, posted_retired, posted_arrived_next
   );
   assign np_head_pop = read_load;
   assign cpl_head_pop = cpl_load;
@@ -353,6 +417,12 @@ module lrc_order
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain_q.link_reset)
       write_retire |-> posted_left != posted_retired);
 
+  // A posted head reaches this unit at least two cycles after its arrival
+  // (event register and queue front in lrc_rx_tl), so it has been counted
+  // before it can leave.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain_q.link_reset)
+      posted_head_pop |-> posted_left != posted_arrived);
+
   // the posted queue never holds more than the window can number
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       outstanding_now < posted_number_t'(1 << (POSTED_NUMBER_BITS - 1)));
@@ -360,13 +430,14 @@ module lrc_order
   // stamps never ahead of the posted count
   for (genvar slot = 0; slot < ARRIVALS; slot++) begin : g_stamp_check
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        arrival[slot].valid && arrival[slot].kind != ARRIVAL_POSTED |->
+        arrival_q[slot].valid && arrival_q[slot].kind != ARRIVAL_POSTED |->
         (posted_arrived_next - arrival_stamp[slot].number) <= (posted_arrived_next - posted_retired));
   end
 
-  // arrivals fill slot 0 first
+  // a late completion head has its completion among the registered arrivals
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      arrival[1].valid |-> arrival[0].valid);
+      cpl_head_late |-> cpl_head_valid && arrival_q[late_slot].valid &&
+      arrival_q[late_slot].kind == ARRIVAL_CPL);
 
   // valid table entries never share an ID, which the stamp pick relies on
   for (genvar first = 0; first < TABLE_ENTRIES; first++) begin : g_unique_first

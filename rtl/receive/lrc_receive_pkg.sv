@@ -165,7 +165,6 @@ package lrc_receive_pkg;
     logic       ecrc_check;
     logic       err_valid;
     err_kind_e  err_kind;
-    stamp_t     stamp;
     logic       cpl_slot;
   } event_t;
 

@@ -5,6 +5,8 @@ module lrc_rx_queue
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 128,
     parameter int MARK_BIT = -1,  // entry bit set by a late mark, -1 for none
+    parameter int LATE_LSB = -1,  // lowest bit of a field written one cycle late, -1 for none
+    parameter int unsigned LATE_BITS = 1,
     localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1)
 ) (
     input  logic                        clk,
@@ -18,8 +20,11 @@ module lrc_rx_queue
     input  logic       [     WIDTH-1:0] push_data [2],
     // sets MARK_BIT of the entries pushed in the previous cycle
     input  logic       [           1:0] mark,
+    // the late field of the entries pushed in the previous cycle
+    input  logic       [ LATE_BITS-1:0] late      [2],
     output logic                        head_valid,
     output logic       [     WIDTH-1:0] head_data,
+    output logic                        head_late,      // late field of the head only on late[0]
     input  logic                        pop,
     output logic       [COUNT_BITS-1:0] count,
     output ecc_event_t                  ecc
@@ -32,6 +37,7 @@ module lrc_rx_queue
   localparam int unsigned RAM_PTR_BITS = $clog2(DEPTH) + 1;
   localparam int unsigned FRONT_COUNT_BITS = 3;
   localparam int unsigned MARK_INDEX = (MARK_BIT >= 0) ? MARK_BIT : 0;
+  localparam int unsigned LATE_INDEX = (LATE_LSB >= 0) ? LATE_LSB : 0;
 
   typedef logic [WIDTH-1:0] entry_t;
   typedef logic [RAM_PTR_BITS-1:0] ram_ptr_t;
@@ -43,6 +49,15 @@ module lrc_rx_queue
       marked[MARK_INDEX] = 1'b1;
     end
     return marked;
+  endfunction
+
+  function automatic entry_t with_late(input entry_t entry, input logic [LATE_BITS-1:0] field);
+    entry_t updated;
+    updated = entry;
+    if (LATE_LSB >= 0) begin
+      updated[LATE_INDEX+:LATE_BITS] = field;
+    end
+    return updated;
   endfunction
 
   // ===========================================================================
@@ -105,7 +120,7 @@ module lrc_rx_queue
   // ===========================================================================
   // RAM BANKS
   // ===========================================================================
-  // Writes are made one cycle after the push, once the late mark is known.
+  // Writes are made one cycle after the push, once the late mark and field are known.
   // Two writes in a cycle are consecutive slots, so they never share a bank.
   logic       [             1:0] bank_write;
   logic       [   BANK_BITS-1:0] bank_write_addr  [2];
@@ -127,7 +142,8 @@ module lrc_rx_queue
       if (last_ram[slot] && !flush) begin
         bank_write[last_ram_slot[slot][0]] = 1'b1;
         bank_write_addr[last_ram_slot[slot][0]] = last_ram_slot[slot][BANK_BITS:1];
-        bank_write_data[last_ram_slot[slot][0]] = with_mark(last_ram_data[slot], mark[slot]);
+        bank_write_data[last_ram_slot[slot][0]] =
+            with_late(with_mark(last_ram_data[slot], mark[slot]), late[slot]);
         ram_written_next = ram_written_next + 1'b1;
       end
     end
@@ -219,9 +235,9 @@ module lrc_rx_queue
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < 2; slot++) begin
-      if (last_front[slot] && mark[slot]) begin
+      if (last_front[slot] && (mark[slot] || LATE_LSB >= 0)) begin
         front_entries[last_front_index[slot]] <=
-            with_mark(front_entries[last_front_index[slot]], 1'b1);
+            with_late(with_mark(front_entries[last_front_index[slot]], mark[slot]), late[slot]);
       end
     end
     if (return_valid) begin
@@ -245,7 +261,10 @@ module lrc_rx_queue
   // HEAD
   // ===========================================================================
   // A mark arrives in the cycle its entry may already be at the head, so it
-  // is merged into the head here as well as into the flops.
+  // is merged into the head here as well as into the flops. The late field is
+  // not merged, to keep its source off the head path. head_late tells the
+  // reader to take it from the source instead. Only the older push of a
+  // cycle can be at the head one cycle later.
   logic head_mark;
   ram_ptr_t ram_used;
 
@@ -261,6 +280,7 @@ module lrc_rx_queue
   end
 
   assign head_valid = front_count != '0;
+  assign head_late = LATE_LSB >= 0 && last_front[0] && last_front_index[0] == front_read;
   assign head_data = with_mark(front_entries[front_read], head_mark);
   assign count = COUNT_BITS'(front_count) + COUNT_BITS'(in_flight) + COUNT_BITS'(ram_used);
 
@@ -295,6 +315,10 @@ module lrc_rx_queue
   // returns and direct pushes never meet
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       return_valid |-> to_front == '0);
+  // the younger push of a cycle is never at the head in the next
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      head_valid && last_front[1] |-> last_front_index[1] != front_read);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_late |-> head_valid);
 `endif
 
 endmodule

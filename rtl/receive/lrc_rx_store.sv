@@ -35,7 +35,10 @@ module lrc_rx_store
     output logic                            cpl_head_valid,
     output cpl_release_t                    cpl_head,
     output stamp_t                          cpl_head_stamp,
+    output logic                            cpl_head_late,
     input  logic                            cpl_head_pop,
+    // stamps of the events in event_q, by slot
+    input  stamp_t           [ARRIVALS-1:0] arrival_stamp,
     // posted ring release, for data credits
     input  ring_ptr_t                       posted_ring_free_ptr,
     // UR and CA completions to lrc_tx_tl
@@ -120,6 +123,7 @@ module lrc_rx_store
   // ===========================================================================
   event_t [ARRIVALS-1:0] event_q;
   logic [1:0] cpl_mark;
+  stamp_t cpl_stamp[2];  // late stamps of the last cycle's completion pushes
   logic [1:0] posted_push;
   inbound_request_t posted_push_data[2];
   logic [1:0] np_push;
@@ -171,6 +175,7 @@ module lrc_rx_store
     reject_push = '0;
     message_push = '0;
     cpl_mark = '0;
+    cpl_stamp = '{default: '0};
     for (int slot = 0; slot < 2; slot++) begin
       posted_push_data[slot] = '0;
       np_push_data[slot] = '0;
@@ -208,7 +213,7 @@ module lrc_rx_store
             if (!ecrc_bad) begin
               np_push[np_slot] = 1'b1;
               np_push_data[np_slot] = '{
-                  stamp: item.stamp,
+                  stamp: arrival_stamp[slot],
                   request: '{hdr: item.hdr, ring_pos: '0, no_write: 1'b0, msi: 1'b0}
               };
               np_slot = 1'b1;
@@ -228,6 +233,7 @@ module lrc_rx_store
           end
           ACT_CPL: begin
             cpl_mark[item.cpl_slot] = ecrc_bad;
+            cpl_stamp[item.cpl_slot] = arrival_stamp[slot];
             queued = 1'b1;
           end
           default: ;
@@ -296,6 +302,10 @@ module lrc_rx_store
   logic message_valid;
   logic reject_pop;
   ecc_event_t [4:0] queue_ecc;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the completion queue has a late field
+  logic [3:0] plain_head_late;
+  // verilator lint_on UNUSEDSIGNAL
   logic [$clog2(CFG.p_hdr_depth+1)-1:0] posted_count;
   logic [$clog2(CFG.np_hdr_depth+1)-1:0] np_count;
   logic [$clog2(CFG.cpl_hdr_depth+1)-1:0] cpl_count;
@@ -320,8 +330,10 @@ module lrc_rx_store
       .push      (posted_push),
       .push_data (posted_push_bits),
       .mark      ('0),
+      .late      ('{default: '0}),
       .head_valid(posted_queue_valid),
       .head_data (posted_head_bits),
+      .head_late (plain_head_late[0]),
       .pop       (posted_head_pop),
       .count     (posted_count),
       .ecc       (queue_ecc[0])
@@ -337,8 +349,10 @@ module lrc_rx_store
       .push      (np_push),
       .push_data (np_push_bits),
       .mark      ('0),
+      .late      ('{default: '0}),
       .head_valid(np_head_valid),
       .head_data (np_head_bits),
+      .head_late (plain_head_late[1]),
       .pop       (np_head_pop),
       .count     (np_count),
       .ecc       (queue_ecc[1])
@@ -347,7 +361,9 @@ module lrc_rx_store
   lrc_rx_queue #(
       .WIDTH   (CPL_WIDTH),
       .DEPTH   (CFG.cpl_hdr_depth),
-      .MARK_BIT(0)
+      .MARK_BIT(0),
+      .LATE_LSB(CPL_WIDTH - $bits(stamp_t)),
+      .LATE_BITS($bits(stamp_t))
   ) u_cpl_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -355,8 +371,10 @@ module lrc_rx_store
       .push      (cpl_push & {2{beat_valid}}),
       .push_data (cpl_push_bits),
       .mark      (cpl_mark),
+      .late      (cpl_stamp),
       .head_valid(cpl_head_valid),
       .head_data (cpl_head_bits),
+      .head_late (cpl_head_late),
       .pop       (cpl_head_pop),
       .count     (cpl_count),
       .ecc       (queue_ecc[2])
@@ -372,8 +390,10 @@ module lrc_rx_store
       .push      (reject_push),
       .push_data (reject_push_bits),
       .mark      ('0),
+      .late      ('{default: '0}),
       .head_valid(reject_valid),
       .head_data (reject_head_bits),
+      .head_late (plain_head_late[2]),
       .pop       (reject_pop),
       .count     (reject_count),
       .ecc       (queue_ecc[3])
@@ -389,8 +409,10 @@ module lrc_rx_store
       .push      (message_push),
       .push_data (message_push_bits),
       .mark      ('0),
+      .late      ('{default: '0}),
       .head_valid(message_valid),
       .head_data (message_head_bits),
+      .head_late (plain_head_late[3]),
       .pop       (message_valid),
       .count     (message_count),
       .ecc       (queue_ecc[4])

@@ -41,7 +41,7 @@ module lrc_rx_tl
     output logic                            receive_empty,
     output ecc_event_t                      posted_ring_ecc,
     output ecc_event_t                      cpl_ring_ecc,
-    // committed TLPs to lrc_order in arrival order, stamped there in the same cycle
+    // committed TLPs to lrc_order in the slots of their events, stamped there in the next cycle
     output arrival_t         [ARRIVALS-1:0] arrival,
     input  stamp_t           [ARRIVALS-1:0] arrival_stamp,
     // committed class queue heads to lrc_order
@@ -55,6 +55,7 @@ module lrc_rx_tl
     output logic                            cpl_head_valid,
     output cpl_release_t                    cpl_head,
     output stamp_t                          cpl_head_stamp,
+    output logic                            cpl_head_late,
     input  logic                            cpl_head_pop,
     input  logic                            order_idle
 );
@@ -454,12 +455,12 @@ module lrc_rx_tl
     end
   end
 
+  // An arrival takes the slot of its event, so slot 1 can be valid alone.
+  // The store then finds the stamp of each event in the same slot.
   always_comb begin
-    logic   slot;
     logic   event_slot;
     logic   cpl_slot;
     event_t item;
-    slot = 1'b0;
     event_slot = 1'b0;
     cpl_slot = 1'b0;
     arrival = '0;
@@ -483,7 +484,7 @@ module lrc_rx_tl
         item.err_kind = seg_err_kind[seg];
         case (seg_action[seg])
           ACT_POSTED_WRITE, ACT_POSTED_DROP, ACT_INTX: begin
-            arrival[slot] = '{
+            arrival[event_slot] = '{
                 valid: 1'b1,
                 kind: ARRIVAL_POSTED,
                 id: decoded[seg].hdr.requester_id,
@@ -492,7 +493,7 @@ module lrc_rx_tl
             };
           end
           ACT_NP_READ: begin
-            arrival[slot] = '{
+            arrival[event_slot] = '{
                 valid: 1'b1,
                 kind: ARRIVAL_NP,
                 id: decoded[seg].hdr.requester_id,
@@ -501,7 +502,7 @@ module lrc_rx_tl
             };
           end
           ACT_CPL: begin
-            arrival[slot] = '{
+            arrival[event_slot] = '{
                 valid: 1'b1,
                 kind: ARRIVAL_CPL,
                 id: decoded[seg].hdr.completer_id,
@@ -511,14 +512,10 @@ module lrc_rx_tl
           end
           default: ;
         endcase
-        item.stamp = arrival_stamp[slot];
-        if (arrival[slot].valid) begin
-          slot = 1'b1;
-        end
         if (seg_action[seg] == ACT_CPL) begin
           cpl_push[cpl_slot] = 1'b1;
           cpl_push_data[cpl_slot] = '{
-              stamp: item.stamp,
+              stamp: '0,
               completion: '{hdr: decoded[seg].hdr, ring_pos: seg_ring_pos[seg]},
               ecrc_bad: 1'b0
           };
@@ -604,7 +601,9 @@ module lrc_rx_tl
       .cpl_head_valid      (cpl_head_valid),
       .cpl_head            (cpl_head),
       .cpl_head_stamp      (cpl_head_stamp),
+      .cpl_head_late       (cpl_head_late),
       .cpl_head_pop        (cpl_head_pop),
+      .arrival_stamp       (arrival_stamp),
       .posted_ring_free_ptr(ring_free_ptr[RING_POSTED]),
       .cpl_request_valid   (cpl_request_valid),
       .cpl_request_ready   (cpl_request_ready),
@@ -680,9 +679,11 @@ module lrc_rx_tl
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         ring_plan[RING_CPL].append[seg] |-> decoded[seg].expected);
   end
-  // arrivals fill slot 0 first
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      arrival[1].valid |-> arrival[0].valid);
+  // an arrival is always an event in the same slot
+  for (genvar slot = 0; slot < ARRIVALS; slot++) begin : g_arrival_check
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        arrival[slot].valid |-> check_valid && event_next[slot].valid);
+  end
 `endif
 
 endmodule

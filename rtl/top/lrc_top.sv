@@ -100,6 +100,7 @@ module lrc_top
   logic                                     cpl_head_valid;
   cpl_release_t                             cpl_head;
   lrc_receive_pkg::stamp_t                  cpl_head_stamp;
+  logic                                     cpl_head_late;
   logic                                     cpl_head_pop;
   logic                                     order_idle;
   logic                                     write_valid;
@@ -446,6 +447,7 @@ module lrc_top
       .cpl_head_valid        (cpl_head_valid),
       .cpl_head              (cpl_head),
       .cpl_head_stamp        (cpl_head_stamp),
+      .cpl_head_late         (cpl_head_late),
       .cpl_head_pop          (cpl_head_pop),
       .order_idle            (order_idle)
   );
@@ -481,6 +483,7 @@ module lrc_top
       .cpl_head_valid   (cpl_head_valid),
       .cpl_head         (cpl_head),
       .cpl_head_stamp   (cpl_head_stamp),
+      .cpl_head_late    (cpl_head_late),
       .cpl_head_pop     (cpl_head_pop),
       .order_idle       (order_idle)
   );

@@ -23,7 +23,7 @@ def value(signal):
 
 class OrderBench:
     def __init__(self, dut, model, rng, write_ready_p=0.8, read_ready_p=0.8,
-                 cpl_ready_p=0.8, b_delay=(1, 12), strict=False):
+                 cpl_ready_p=0.8, b_delay=(1, 12), strict=False, counts=(0, 1, 1, 2, 2)):
         self.dut = dut
         self.model = model
         self.rng = rng
@@ -32,9 +32,15 @@ class OrderBench:
         self.cpl_ready_p = cpl_ready_p
         self.b_delay = b_delay
         self.strict = strict
+        self.counts = counts
         self.pending = deque()          # items not yet arrived
         self.queues = {"P": deque(), "NP": deque(), "CPL": deque()}
         self.stamps = {}
+        # lrc_rx_tl queues posted and non-posted TLPs a cycle after the
+        # arrival, and completions at once with the stamp patched in later
+        self.delayed = []
+        self.stamping = []              # last cycle's arrivals with the posted count then
+        self.late_token = None          # first completion queued at the last edge
         self.outstanding = deque()      # accepted writes: (retire cycle, item)
         self.by_token = {}
         self.done = {"P": [], "NP": [], "CPL": []}
@@ -73,15 +79,42 @@ class OrderBench:
                 getattr(dut, f"{prefix}_head_token").value = queue[0].token
                 getattr(dut, f"{prefix}_head_stamped").value = stamped
                 getattr(dut, f"{prefix}_head_number").value = number
+        # The queue has not stored the stamp of a completion pushed at the
+        # last edge, so the head carries a stale one that must not be used.
+        late = bool(self.queues["CPL"]) and self.queues["CPL"][0].token == self.late_token
+        dut.cpl_head_late.value = int(late)
+        if late:
+            dut.cpl_head_stamped.value = 1
+            dut.cpl_head_number.value = self.rng.randrange(4096)
+
+    def take_stamps(self):
+        """Stamps of last cycle's arrivals, formed from the unit's registers."""
+        dut = self.dut
+        stamped_bits = value(dut.arrival_stamped)
+        numbers = value(dut.arrival_number)
+        for slot, item, posted_count in self.stamping:
+            stamped = (stamped_bits >> slot) & 1
+            number = (numbers >> (12 * slot)) & 0xFFF
+            self.check(number <= posted_count,
+                       f"stamp {number} ahead of posted count {posted_count}")
+            self.check(stamped == int(not (item.cls == "CPL" and item.ro)),
+                       f"token {item.token}: stamped flag {stamped}")
+            self.stamps[item.token] = (stamped, number)
+            item.dut_stamp = number if stamped else None
+        self.stamping = []
 
     def drive_arrivals(self):
         count = 0
         if self.pending:
-            count = self.rng.choice([0, 1, 1, 2, 2])
+            count = self.rng.choice(self.counts)
         count = min(count, len(self.pending))
         arriving = [self.pending.popleft() for _ in range(count)]
+        # lrc_rx_tl reports an arrival in the slot of its event, so a single
+        # arrival can also come in slot 1
+        first = 1 if count == 1 and self.rng.random() < 0.3 else 0
+        self.slots = list(range(first, first + count))
         valid = kinds = ids = ido = ro = 0
-        for slot, item in enumerate(arriving):
+        for slot, item in zip(self.slots, arriving):
             valid |= 1 << slot
             kinds |= KIND_CODE[item.cls] << (2 * slot)
             ids |= item.rid << (16 * slot)
@@ -112,26 +145,18 @@ class OrderBench:
         dut = self.dut
         await FallingEdge(dut.clk)
         self.cycle += 1
+        self.take_stamps()
         self.drive_heads()
         arriving = self.drive_arrivals()
         retire = self.drive_ready()
         await ReadOnly()
         model = self.model
 
-        # stamps of this cycle's arrivals
-        stamped_bits = value(dut.arrival_stamped)
-        numbers = value(dut.arrival_number)
-        for slot, item in enumerate(arriving):
+        # this cycle's arrivals, stamped by the unit in the next cycle
+        for slot, item in zip(self.slots, arriving):
             model.arrive(item)
             if item.cls != "P":
-                stamped = (stamped_bits >> slot) & 1
-                number = (numbers >> (12 * slot)) & 0xFFF
-                self.check(number <= len(model.posted),
-                           f"stamp {number} ahead of posted count {len(model.posted)}")
-                self.check(stamped == int(not (item.cls == "CPL" and item.ro)),
-                           f"token {item.token}: stamped flag {stamped}")
-                self.stamps[item.token] = (stamped, number)
-                item.dut_stamp = number if stamped else None
+                self.stamping.append((slot, item, len(model.posted)))
 
         # handshakes at the coming edge
         if value(dut.posted_head_pop):
@@ -175,12 +200,16 @@ class OrderBench:
             model.retired += 1
 
         await RisingEdge(dut.clk)
-        for item in arriving:
+        for item in self.delayed:
             self.queues[item.cls].append(item)
+        self.delayed = [item for item in arriving if item.cls != "CPL"]
+        completions = [item for item in arriving if item.cls == "CPL"]
+        self.queues["CPL"].extend(completions)
+        self.late_token = completions[0].token if completions else None
 
     def finished(self, total):
         return (sum(len(v) for v in self.done.values()) == total and not self.outstanding
-                and not self.pending)
+                and not self.pending and not self.delayed)
 
     async def run_until_done(self, total, limit=WATCHDOG):
         for _ in range(limit):
@@ -204,7 +233,7 @@ async def reset(dut, ido_request=0, ido_completion=0, strict=0):
     dut.drain_drain.value = 0
     dut.drain_link_reset.value = 0
     for name in ("arrival_valid", "posted_head_valid", "np_head_valid", "cpl_head_valid",
-                 "write_ready", "read_ready", "cpl_release_ready", "write_retire"):
+                 "cpl_head_late", "write_ready", "read_ready", "cpl_release_ready", "write_retire"):
         getattr(dut, name).value = 0
     for _ in range(3):
         await RisingEdge(dut.clk)
@@ -322,6 +351,26 @@ async def test_backpressure_each_output(dut):
 
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
+async def test_completion_behind_write_of_same_beat(dut):
+    """A write in slot 0 holds a completion in slot 1 that is at the head one cycle later."""
+    for ido in (0, 1):
+        rng = random.Random(400 + ido)
+        await reset(dut, ido, ido)
+        model = OrderModel(bool(ido), bool(ido))
+        bench = OrderBench(dut, model, rng, cpl_ready_p=1.0, b_delay=(6, 6), counts=(2,))
+        items = []
+        for pair in range(20):
+            token = 1 + 2 * pair
+            items.append(Item("P", token, 0x100, P_WRITE, address=0x40 * token))
+            items.append(Item("CPL", token + 1, 0x100, ido=bool(ido)))
+        bench.add(items)
+        await bench.run_until_done(len(items), limit=800)
+        dut.drain_link_reset.value = 1
+        await RisingEdge(dut.clk)
+        dut.drain_link_reset.value = 0
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
 async def test_ido_table(dut):
     """IDO stamps from the requester table, misses fall back to the overall number."""
     rng = random.Random(5)
@@ -367,7 +416,8 @@ async def test_drain_and_link_reset(dut):
         await bench.step()
     dut.drain_drain.value = 1
     # the receive queues are flushed by lrc_rx_tl under drain
-    for name in ("posted_head_valid", "np_head_valid", "cpl_head_valid", "arrival_valid"):
+    for name in ("posted_head_valid", "np_head_valid", "cpl_head_valid", "cpl_head_late",
+                 "arrival_valid"):
         getattr(dut, name).value = 0
     # the unit registers the drain at its input
     await RisingEdge(dut.clk)

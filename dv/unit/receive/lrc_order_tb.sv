@@ -38,6 +38,7 @@ module lrc_order_tb
     input  logic [13:0] cpl_head_token,
     input  logic        cpl_head_stamped,
     input  logic [11:0] cpl_head_number,
+    input  logic        cpl_head_late,
     output logic        cpl_head_pop,
     output logic        order_idle,
     // outputs toward AXI, lrc_cfg and lrc_tag_tracker
@@ -154,6 +155,7 @@ module lrc_order_tb
       .cpl_head_valid   (cpl_head_valid),
       .cpl_head         (cpl_head),
       .cpl_head_stamp   (cpl_head_stamp),
+      .cpl_head_late    (cpl_head_late),
       .cpl_head_pop     (cpl_head_pop),
       .order_idle       (order_idle)
   );

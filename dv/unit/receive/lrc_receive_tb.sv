@@ -131,6 +131,7 @@ module lrc_receive_tb
   logic                              cpl_head_valid;
   cpl_release_t                      cpl_head;
   stamp_t                            cpl_head_stamp;
+  logic                              cpl_head_late;
   logic                              cpl_head_pop;
   logic                              order_idle;
   inbound_request_t                  write_request;
@@ -282,6 +283,7 @@ module lrc_receive_tb
       .cpl_head_valid        (cpl_head_valid),
       .cpl_head              (cpl_head),
       .cpl_head_stamp        (cpl_head_stamp),
+      .cpl_head_late         (cpl_head_late),
       .cpl_head_pop          (cpl_head_pop),
       .order_idle            (order_idle)
   );
@@ -315,6 +317,7 @@ module lrc_receive_tb
       .cpl_head_valid   (cpl_head_valid),
       .cpl_head         (cpl_head),
       .cpl_head_stamp   (cpl_head_stamp),
+      .cpl_head_late    (cpl_head_late),
       .cpl_head_pop     (cpl_head_pop),
       .order_idle       (order_idle)
   );
