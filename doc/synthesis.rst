@@ -173,14 +173,20 @@ only``.
      - ``lrc_rx_tl``, 1500
      - up to 293 ps from the pop to the queue registers
    * - ``arrival``
-     - ``lrc_rx_tl``, 350
-     - ``lrc_order``, 1526
-     - 1497 ps from the ring room check to the arrivals, stamped in the same
-       cycle
+     - ``lrc_rx_tl``, 250
+     - ``lrc_order``, 1626
+     - 1497 ps from the ring room check to the arrivals, only registered by
+       ``lrc_order``
    * - ``arrival_stamp``
-     - ``lrc_order``, 176
-     - ``lrc_rx_tl``, 1700
-     - 121 ps from the stamps to the queue registers
+     - ``lrc_order``, 1026
+     - ``lrc_rx_tl``, 850
+     - formed from the arrival register and the requester ID table (649 ps),
+       written into the completion queue front and through the ECC encoder of
+       its delayed RAM write
+   * - ``cpl_head_late``
+     - ``lrc_rx_tl``, 1501
+     - ``lrc_order``, 375
+     - compare of completion queue registers
 
 Running
 -------
