@@ -180,7 +180,7 @@ only``.
    * - ``arrival_stamp``
      - ``lrc_order``, 1026
      - ``lrc_rx_tl``, 850
-     - formed from the arrival register and the requester ID table (649 ps),
+     - formed from the arrival register and the requester ID table (733 ps),
        written into the completion queue front and through the ECC encoder of
        its delayed RAM write
    * - ``cpl_head_late``

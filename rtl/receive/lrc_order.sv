@@ -255,9 +255,9 @@ module lrc_order
   logic write_slot_free;
   logic intx_fire;
 
-  // The window compares are split into 16-bit pieces formed side by side,
-  // because a 64-bit compare synthesized as one carry chain is the longest
-  // part of the path from the posted head to its pop.
+  // The window compares are built from 16-bit pieces formed side by side to
+  // keep them shallow, because they lie on the path from the posted head to
+  // its pop, which returns to lrc_rx_tl in the same cycle.
   function automatic logic at_least(input logic [63:0] value, input logic [63:0] bound);
     logic [3:0] above;
     logic [3:0] equal;
