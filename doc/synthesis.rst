@@ -175,7 +175,7 @@ only``.
    * - ``arrival``
      - ``lrc_rx_tl``, 250
      - ``lrc_order``, 1626
-     - 1497 ps from the ring room check to the arrivals, only registered by
+     - 1433 ps from the ring room check to the arrivals, only registered by
        ``lrc_order``
    * - ``arrival_stamp``
      - ``lrc_order``, 1026

@@ -125,7 +125,7 @@ switch -exact -- $design {
     lrc_output_budget {cpl_head_valid cpl_head cpl_head_stamp} 1376 $io_min
     lrc_input_budget posted_head_pop 1387 $io_min
     lrc_input_budget {np_head_pop cpl_head_pop} 1500 $io_min
-    # The arrivals leave at 1497 ps, after the ring room check, and lrc_order
+    # The arrivals leave at 1433 ps, after the ring room check, and lrc_order
     # only registers them. Their stamps come back in the next cycle from the
     # arrival register there and are written into the completion queue front
     # and the delayed RAM write through its ECC encoder.
