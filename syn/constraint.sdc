@@ -163,7 +163,19 @@ switch -exact -- $design {
     # the counterpart of the lrc_order budget on write_ready
     lrc_output_budget write_ready 1176 $io_min
   }
+  lrc_axi_out {
+    # The tag offers, the read ticket ready and park_expire come from
+    # registers in lrc_tag_tracker, rd_tag_valid after a compare on the
+    # reserved ring space. A take follows its offer in the same cycle and
+    # keeps the default output budget, which leaves 488 ps for the take here.
+    lrc_input_budget {rd_tag_valid np_tag_valid rd_take_ready read_ticket_ready park_expire} \
+      450 $io_min
+    # the posted TLPs leave from the send stage registers
+    lrc_output_budget {p_valid p_tlp} $reg_rest $io_min
+  }
   lrc_tx_tl {
+    # the posted TLPs come from the send stage registers of lrc_axi_out
+    lrc_input_budget {p_valid p_tlp} $reg_max $io_min
     # the read buffer request leaves from the issue stage registers
     lrc_output_budget read_buffer_read $reg_rest $io_min
     # the DL state and the credit limits come from registers in lrc_dl_rx, the

@@ -143,8 +143,13 @@ Read path
 AR goes through its own instance of the decode stage, which holds one AR in
 its request and match registers. An AR of L beats is accepted only L or more
 cycles after the previous AR, so the R beats owed to the host grow by at most
-one per cycle. This compare needs the length on offer and is the only path
-from the AR port to ``ar_ready``.
+one per cycle. ``ar_ready`` comes from flops. The pacing flag is worked out a
+cycle ahead from the AR that waits on the port, whose fields AXI holds stable
+until the handshake, and it is also set once 256 cycles have passed since the
+last AR, when any length fits. An AR that appears on the port sooner than that
+is therefore taken no earlier than its second cycle. In a stream of ARs this
+costs nothing, because the decode stage takes at most one AR every three
+cycles, and an AR that comes after 256 idle cycles is taken at once. An assertion checks that the AR fields stay stable while ARVALID waits.
 
 The read pipeline has four registered stages:
 
@@ -161,10 +166,12 @@ The read pipeline has four registered stages:
    * - match register
      - translation, ECAM decode and route, and the first piece from the shape
    * - read command and piece register
-     - issue: the tag, ``take_ready``, the ticket channel and the TLP register
-       select among registered values, and the next piece is worked out
-   * - TLP register
-     - ``np_valid`` toward the NP arbiter
+     - issue: the tag, ``take_ready``, the ticket channel and the room of the
+       TLP queue select among registered values, and the next piece is worked
+       out
+   * - TLP queue
+     - two entries with a registered room flag, ``np_valid`` toward the NP
+       arbiter
 
 Each piece is one tag and one TLP inside one 128-byte-aligned block:
 
@@ -251,7 +258,9 @@ The emitter has two stages. When a chunk moves from the fill buffer, the end
 of the run that would start at each DW is stored in a table beside the data.
 The search stage picks the lowest DW not yet sent, reads its run end from the
 table and loads the run into the send stage, which puts out one beat per
-cycle. The next run is found while the last beat of the current one is
+cycle. The send stage selects the 16 DWs of a beat when it loads the run and
+at each P handshake, so ``p_tlp`` and ``p_valid`` leave from flops or a gate
+after them. The next run is found while the last beat of the current one is
 offered, so runs follow without a gap. A chunk is released with the last beat
 of its last run, and the first run of the next chunk is loaded one cycle
 later. The fill buffer takes no W beat in the cycle in which it hands over a
@@ -264,8 +273,11 @@ The unit does not check the AXI rule that an INCR burst never crosses 4 KB.
 Only the low 12 bits of the beat address advance, so the beats of such a burst
 that lie past the page are written from the start of the same page.
 
-The done event for a posted write is raised with the P handshake of its last
-TLP, and lrc_tag_tracker turns it into an early B. A write whose strobes are all
+The done event for a posted write is queued with the P handshake of its last
+TLP, and lrc_tag_tracker turns it into an early B. The done queue has two
+entries and a registered room flag, so ``write_done_valid`` leaves from flops
+and one cycle after that handshake. The response of a done event is fixed when
+it is queued. A write whose strobes are all
 zero makes no TLP and is done at once. Misses, dropped ECAM writes and refused
 accesses consume their W beats and are done with DECERR, OKAY or SLVERR. In drain
 the emitter withdraws ``p_valid`` (the only case where it drops without a
@@ -275,8 +287,10 @@ SLVERR.
 I/O and configuration writes are parked with their one DW in a FIFO of
 ``CFG.np_write_park`` entries and are done (``parked``) at once, so posted
 writes behind them go on. The park head takes a tag from the non-posted pool and
-leaves on the NP interface. Its B follows its completion, and only later writes
-of the same ID wait for it.
+leaves on the NP interface. The head takes its tag only while the park's TLP
+register is empty, so no path runs from ``np_ready`` to the take, and parked
+writes leave at most one every two cycles. Its B follows its completion, and
+only later writes of the same ID wait for it.
 
 The park head leaves without a tag and without a TLP in two cases: in drain,
 and when lrc_tag_tracker raises ``park_expire`` because the head reached its
@@ -289,7 +303,16 @@ NP arbiter and re-issue
 -----------------------
 
 The NP interface takes, in priority order, a CRS re-issue, the park head, then
-the read path. A TLP on offer stays selected until ``np_ready``. Every I/O and
+the read path. A TLP on offer stays selected until ``np_ready``.
+lrc_tag_tracker records one tag take per cycle, so a read piece does not take
+a tag in a cycle in which the park head takes one, and an assertion checks
+this. The read
+pieces and the park take their tags from registered room flags, so
+``np_ready`` and ``p_ready`` reach only flops. The only paths from an input
+port to an output port are the tag handshakes, from the tag offers,
+``rd_take_ready``, ``read_ticket_ready`` and ``park_expire`` to the takes, and
+``syn/constraint.sdc`` splits those nets on the assumption that lrc_tag_tracker
+drives the inputs from flops and a compare at most. Every I/O and
 configuration TLP is stored by its tag in an eight-entry store when it is
 accepted, and a re-issue sends the stored TLP again with the same tag.
 

@@ -135,6 +135,7 @@ module lrc_axi_out
       .np_tag_valid(np_tag_valid),
       .np_tag      (np_tag),
       .take_ready  (rd_take_ready),
+      .park_take   (wr_take_valid && !wr_take_discard),
       .take_valid  (rd_take_valid),
       .take_np     (rd_take_np),
       .take_phantom(rd_take_phantom),
@@ -335,8 +336,9 @@ module lrc_axi_out
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axi_req.ar_valid && !ar_ready |=> s_axi_req.ar_valid);
 
+  // lrc_tag_tracker records one tag take per cycle
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      rd_take_valid && rd_take_np |-> !wr_take_valid || wr_take_discard);
+      rd_take_valid && !rd_take_phantom |-> !wr_take_valid || wr_take_discard);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       store_write |-> TAG_INDEX_BITS'(np_tlp.hdr.tag) >= NP_BASE);

@@ -55,12 +55,14 @@ module lrc_axi_out_park
 
   // TAG AND TLP
   // In drain, and at its deadline, a parked write leaves without a TLP and its
-  // tag take is marked discard.
+  // tag take is marked discard. A tag is taken only into an empty TLP
+  // register, not in the cycle it empties, so no path runs from np_ready to
+  // the take.
   logic leave;
 
   assign leave        = drain.drain || expire;
   assign take_discard = leave;
-  assign take_valid   = park_out_valid && (leave || (np_tag_valid && (!park_valid || park_ready)));
+  assign take_valid   = park_out_valid && (leave || (np_tag_valid && !park_valid));
   assign park_pop     = take_valid;
 
   always_comb begin

@@ -24,6 +24,7 @@ module lrc_axi_out_read
     input  logic                              np_tag_valid,
     input  logic         [TAG_INDEX_BITS-1:0] np_tag,
     input  logic                              take_ready,
+    input  logic                              park_take,     // the park takes a tag this cycle
     output logic                              take_valid,
     output logic                              take_np,
     output logic                              take_phantom,
@@ -55,24 +56,36 @@ module lrc_axi_out_read
   // PACING
   // ===========================================================================
   // An AR of L beats is taken only L or more cycles after the previous one.
-  // The compare needs the length on offer, so it is the one path from the AR
-  // port to ar_ready.
+  // The decision is made one cycle ahead from the AR that waits on the port,
+  // whose fields AXI keeps stable, so ar_ready comes from flops. An AR that
+  // appears less than 256 cycles after the previous one therefore waits one
+  // cycle before its length is known.
   logic [8:0] since_accept;  // saturates at 256
-  logic       pace_ok;
+  logic [8:0] since_next;
+  logic       pace_ready;
   logic       request_ready;
   logic       ar_take;
 
-  assign pace_ok  = since_accept > {1'b0, s_axi_req.ar.len};
-  assign ar_ready = request_ready && pace_ok;
+  assign ar_ready = request_ready && pace_ready;
   assign ar_take  = s_axi_req.ar_valid && ar_ready;
+
+  always_comb begin
+    since_next = since_accept;
+    if (ar_take) begin
+      since_next = 9'd1;
+    end else if (since_accept != 9'd256) begin
+      since_next = since_accept + 9'd1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_accept <= 9'd256;
-    end else if (ar_take) begin
-      since_accept <= 9'd1;
-    end else if (since_accept != 9'd256) begin
-      since_accept <= since_accept + 9'd1;
+      pace_ready   <= 1'b0;
+    end else begin
+      since_accept <= since_next;
+      pace_ready   <= since_next == 9'd256 ||
+                      (s_axi_req.ar_valid && !ar_take && since_next > {1'b0, s_axi_req.ar.len});
     end
   end
 
@@ -95,7 +108,7 @@ module lrc_axi_out_read
       .settings     (settings),
       .now          (now),
       .s_axi_req    (s_axi_req),
-      .request_valid(s_axi_req.ar_valid && pace_ok),
+      .request_valid(s_axi_req.ar_valid && pace_ready),
       .request_ready(request_ready),
       .decoded_valid(dec_valid),
       .decoded_ready(dec_ready),
@@ -201,12 +214,13 @@ module lrc_axi_out_read
   local_state_e                      local_state;
   logic         [              31:0] local_data;
   logic                              out_free;
+  logic                              tlp_room;
   logic                              tag_ok;
   logic         [TAG_INDEX_BITS-1:0] issue_tag;
   logic         [      TAG_BITS-1:0] wire_tag;
   tlp_hdr_t                          header;
 
-  assign out_free     = !tlp_valid || tlp_ready;
+  assign out_free     = tlp_room;
   assign wants_np_tag = gen_valid && route == ROUTE_NP && !started;
   assign issue_tag    = (route == ROUTE_NP) ? np_tag : rd_tag;
   always_comb begin
@@ -215,6 +229,8 @@ module lrc_axi_out_read
     wire_tag[8]                  = settings.ten_bit_tag_enable;
   end
 
+  // lrc_tag_tracker records one tag take per cycle, so a piece waits while
+  // the park head takes its tag
   always_comb begin
     tag_ok = 1'b0;
     case (route)
@@ -224,6 +240,8 @@ module lrc_axi_out_read
     endcase
     if (phantom_mode) begin
       tag_ok = 1'b1;
+    end else if (park_take) begin
+      tag_ok = 1'b0;
     end
     tag_ok = tag_ok && take_ready;
   end
@@ -334,27 +352,39 @@ module lrc_axi_out_read
   end
 
   // ===========================================================================
-  // TLP REGISTER
+  // TLP QUEUE
   // ===========================================================================
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tlp_valid <= 1'b0;
-    end else if (issue && !phantom_mode) begin
-      tlp_valid <= 1'b1;
-    end else if (tlp_ready) begin
-      tlp_valid <= 1'b0;
-    end
+  // Two entries with a registered room flag, so the issue does not wait for
+  // np_ready in the same cycle and no path runs from np_ready to the take.
+  tlp_beat_t issued;
+
+  always_comb begin
+    issued      = '0;
+    issued.hdr  = header;
+    issued.sop  = 1'b1;
+    issued.eop  = 1'b1;
+    issued.data = '0;
+    issued.bad  = 1'b0;
   end
 
-  always_ff @(posedge clk) begin
-    if (issue && !phantom_mode) begin
-      tlp.hdr  <= header;
-      tlp.sop  <= 1'b1;
-      tlp.eop  <= 1'b1;
-      tlp.data <= '0;
-      tlp.bad  <= 1'b0;
-    end
-  end
+  lrc_fifo #(
+      .T    (tlp_beat_t),
+      .DEPTH(2)
+  ) u_tlp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (issue && !phantom_mode),
+      .in_ready (tlp_room),
+      .in_data  (issued),
+      .out_valid(tlp_valid),
+      .out_ready(tlp_ready),
+      .out_data (tlp),
+      // verilator lint_off PINCONNECTEMPTY
+      // the fill level is not needed
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   // ===========================================================================
   // LOCAL CONFIGURATION ACCESS
@@ -416,6 +446,16 @@ module lrc_axi_out_read
       tlp_valid && !tlp_ready |=> tlp_valid && $stable(
       tlp
   ));
+
+  // AR fields held while waiting, which the pacing relies on
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s_axi_req.ar_valid && !ar_ready |=> $stable(
+      s_axi_req.ar
+  ));
+
+  // pacing: L beats at least L cycles after the previous AR
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ar_take |-> since_accept > {1'b0, s_axi_req.ar.len});
 
   // pieces stay inside one 128-byte block
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

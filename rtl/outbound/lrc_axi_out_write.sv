@@ -462,27 +462,30 @@ module lrc_axi_out_write
   // ===========================================================================
   // EMITTER, RUN SEARCH
   // ===========================================================================
-  logic                              emit_valid;
-  logic [CHUNK_DW-1:0][        31:0] emit_dw;
-  logic [CHUNK_DW-1:0][         3:0] emit_be;
-  logic [CHUNK_DW-1:0]               emit_remaining;  // DWs not yet in a run
-  logic [CHUNK_DW-1:0][POS_BITS-1:0] emit_run_end;
-  logic [         5:0]               emit_line;
-  logic [        51:0]               emit_page;
-  logic                              emit_above_4g;
-  logic                              emit_last;
-  logic                              emit_marker;
-  logic                              emit_parked;
-  logic [         1:0]               emit_resp;
-  logic                              emit_release;
-  logic                              discard;
-  logic                              chunk_done;
+  logic                                     emit_valid;
+  logic        [CHUNK_DW-1:0][        31:0] emit_dw;
+  logic        [CHUNK_DW-1:0][         3:0] emit_be;
+  logic        [CHUNK_DW-1:0]               emit_remaining;  // DWs not yet in a run
+  logic        [CHUNK_DW-1:0][POS_BITS-1:0] emit_run_end;
+  logic        [         5:0]               emit_line;
+  logic        [        51:0]               emit_page;
+  logic                                     emit_above_4g;
+  logic                                     emit_last;
+  logic                                     emit_marker;
+  logic                                     emit_parked;
+  logic        [         1:0]               emit_resp;
+  logic                                     emit_release;
+  logic                                     done_room;
+  logic                                     done_push;
+  write_done_t                              done_in;
+  logic                                     discard;
+  logic                                     chunk_done;
 
-  logic                              found;
-  logic [POS_BITS-1:0]               start_dw;
-  logic [POS_BITS-1:0]               end_dw;
-  logic [CHUNK_DW-1:0]               after_end;
-  logic                              find;
+  logic                                     found;
+  logic        [POS_BITS-1:0]               start_dw;
+  logic        [POS_BITS-1:0]               end_dw;
+  logic        [CHUNK_DW-1:0]               after_end;
+  logic                                     find;
 
   assign emit_loaded = fill_valid && (!emit_valid || emit_release);
   assign discard     = drain.drain || emit_resp != AXI_RESP_OKAY;
@@ -503,17 +506,19 @@ module lrc_axi_out_write
   // ===========================================================================
   // EMITTER, RUN SEND
   // ===========================================================================
-  logic                run_valid;
-  logic                run_first;
-  logic [POS_BITS-1:0] run_base;  // first DW of the current beat
-  logic [         1:0] run_beats_left;
-  logic [         6:0] run_length;
-  logic [         3:0] run_first_be;
-  logic [         3:0] run_last_be;
-  logic [         9:0] run_dw_address;
-  logic                run_eop;
-  logic                run_done;
-  logic                p_take;
+  logic                 run_valid;
+  logic                 run_first;
+  logic  [POS_BITS-1:0] run_base;  // first DW of the current beat
+  logic  [         1:0] run_beats_left;
+  logic  [         6:0] run_length;
+  logic  [         3:0] run_first_be;
+  logic  [         3:0] run_last_be;
+  logic  [         9:0] run_dw_address;
+  logic                 run_eop;
+  logic                 run_done;
+  logic                 p_take;
+  beat_t                run_data;
+  logic  [POS_BITS-1:0] data_base;  // first DW of the beat loaded next
 
   assign run_eop  = run_beats_left == '0;
   assign p_valid  = run_valid && !discard;
@@ -544,18 +549,41 @@ module lrc_axi_out_write
     p_tlp.sop              = run_first;
     p_tlp.eop              = run_eop;
     p_tlp.bad              = 1'b0;
-    for (int j = 0; j < DW_PER_BEAT; j++) begin
-      p_tlp.data[32*j+:32] = emit_dw[run_base+POS_BITS'(j)];
-    end
+    p_tlp.data             = run_data;
   end
 
   // the chunk leaves with its last run, or at once when it holds nothing to send
   assign chunk_done   = emit_valid &&
                         (emit_marker || discard || (!found && (!run_valid || run_done)));
-  assign emit_release = chunk_done && (!emit_last || done_ready);
-  assign done_valid = chunk_done && emit_last;
-  assign done.parked = emit_parked;
-  assign done.resp = (drain.drain && !emit_marker) ? AXI_RESP_SLVERR : emit_resp;
+  assign emit_release = chunk_done && (!emit_last || done_room);
+  assign done_push = chunk_done && emit_last && done_room;
+
+  always_comb begin
+    done_in        = '0;
+    done_in.parked = emit_parked;
+    done_in.resp   = (drain.drain && !emit_marker) ? AXI_RESP_SLVERR : emit_resp;
+  end
+
+  // Done events leave from a queue with a registered room flag, so no path
+  // runs from p_ready to done_valid. B follows one cycle later.
+  lrc_fifo #(
+      .T    (write_done_t),
+      .DEPTH(2)
+  ) u_done (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (done_push),
+      .in_ready (done_room),
+      .in_data  (done_in),
+      .out_valid(done_valid),
+      .out_ready(done_ready),
+      .out_data (done),
+      // verilator lint_off PINCONNECTEMPTY
+      // the fill level is not needed
+      .count    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -590,6 +618,17 @@ module lrc_axi_out_write
     end
   end
 
+  // The beat is selected ahead into run_data, so p_tlp leaves from flops
+  assign data_base = find ? start_dw : run_base + POS_BITS'(DW_PER_BEAT);
+
+  always_ff @(posedge clk) begin
+    if (find || p_take) begin
+      for (int j = 0; j < DW_PER_BEAT; j++) begin
+        run_data[32*j+:32] <= emit_dw[data_base+POS_BITS'(j)];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (find) begin
       run_length     <= 7'(end_dw - start_dw) + 7'd1;
@@ -616,7 +655,7 @@ module lrc_axi_out_write
     end
   end
 
-  assign busy = decode_busy || ticket_valid || cmd_valid || fill_valid || emit_valid;
+  assign busy = decode_busy || ticket_valid || cmd_valid || fill_valid || emit_valid || done_valid;
 
   // ===========================================================================
   // ASSERTIONS
