@@ -163,7 +163,7 @@ inside the same path.
    * - AR accepted to first beat of its MRd on ``link_tx``
      - ``lrc_axi_out``: request register and window match, translation and
        route with the first piece worked out, issue from the piece
-       register, TLP register
+       register, TLP queue
      - 4
    * -
      - ``lrc_tx_tl``: queue write with the head qualified as it enters an
@@ -187,6 +187,13 @@ inside the same path.
    * -
      - spare
      - 1
+
+The AR path is counted from the AR handshake. ``ARREADY`` comes from flops,
+and the AR pacing needs the length of the AR on offer, so an AR that arrives
+less than 256 cycles after the previous AR handshake is accepted in its second
+cycle on the port at the earliest. That cycle belongs to the pacing, like any
+other wait for the pacing, and lies outside the budget. An AR that arrives
+later is accepted in its first cycle.
 
 ``lrc_dl_rx`` hands a TLP's last beat and its verdict to ``lrc_rx_tl`` in the
 same cycle, so the check stage of ``lrc_rx_tl`` cannot run ahead of the
