@@ -322,6 +322,11 @@ not register file macros, so we timed the paths to and from the 17
 NP register file output and ends at the NP qualification register with
 737.2 ps of slack.
 
+``p_valid`` and ``p_tlp`` leave the send stage of lrc_axi_out from flops, so
+``syn/constraint.sdc`` gives them the register split (375 ps on this side).
+The qualification of a posted head that enters an empty queue, about 1,050 ps
+after the port, then fits the cycle.
+
 Known limits
 ------------
 
