@@ -329,7 +329,11 @@ Verification
 
 The unit is verified together with lrc_tag_tracker, see that unit's
 Verification section. ``test_latency`` checks the budget from the AR
-handshake to the first NP beat offered. ``test_queued_write_deadline``
+handshake to the first NP beat offered. ``test_ar_pacing`` checks that an AR
+offered after 256 idle cycles is taken in its first cycle, that an AR offered
+sooner waits at most one cycle when the decode stage is free, and that in a
+stream of ARs of 1 to 64 beats each is taken at least its own length in cycles
+after the previous one. ``test_queued_write_deadline``
 stalls a write of 1 to 16 beats behind withheld posted credits with one or two
 writes of up to 256 beats accepted right behind it, and checks that every B is
 SLVERR within the timeout plus 64. ``test_queued_writes_healthy`` queues

@@ -32,6 +32,56 @@ async def test_latency(dut):
     tb.finish()
 
 
+async def watch_ar(dut, offers, takes):
+    """Cycle in which each AR is first offered, and cycle of its handshake."""
+    cycle = 0
+    waiting = False
+    while True:
+        await RisingEdge(dut.clk)
+        cycle += 1
+        valid = int(dut.s_axi_arvalid.value)
+        ready = int(dut.s_axi_arready.value)
+        if valid and not waiting:
+            offers.append(cycle)
+        if valid and ready:
+            takes.append((cycle, int(dut.s_axi_arlen.value) + 1))
+        waiting = bool(valid and not ready)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="us")
+async def test_ar_pacing(dut):
+    """An AR of L beats is taken L or more cycles after the previous AR, and after 256 idle cycles at once."""
+    tb = Tb(dut, seed=67, cpl_latency=(40, 40), bad_rate=0.0, duplicate_rate=0.0)
+    tb.ring_ready_rate = 1.0
+    await tb.start()
+    offers = []
+    takes = []
+    cocotb.start_soon(watch_ar(dut, offers, takes))
+
+    # alone after a long idle time
+    await tb.cycles(300)
+    tb.read(MEM32, 1, 0, 6)
+    await tb.drain_all()
+    tb.check(takes[0][0] == offers[0], f"AR after idle taken {takes[0][0] - offers[0]} cycles after its offer")
+
+    # alone, within 256 cycles of the previous AR: its length is known one cycle later
+    tb.read(MEM32 + 0x1000, 1, 1, 6)
+    await tb.drain_all()
+    tb.check(takes[1][0] - takes[0][0] < 256, "second AR not within 256 cycles")
+    tb.check(takes[1][0] <= offers[1] + 1, f"AR taken {takes[1][0] - offers[1]} cycles after its offer")
+
+    # back to back, mixed lengths
+    lengths = [8, 1, 32, 2, 64, 1, 16, 3]
+    for n, beats in enumerate(lengths):
+        tb.read(MEM32 + 0x2000 + 0x1000 * n, beats, 2 + n % 4, 6)
+    await tb.drain_all()
+    tb.check(len(takes) == 2 + len(lengths), f"{len(takes)} AR handshakes")
+    for (before, _), (after, beats) in zip(takes[1:], takes[2:]):
+        tb.check(after - before >= beats, f"AR of {beats} beats {after - before} cycles after the previous")
+    dut._log.info("AR handshakes (cycle, beats): %s", takes)
+    tb.finish()
+
+
 @cocotb.test(timeout_time=105, timeout_unit="us")
 async def test_timeout_storm(dut):
     """A dead device: every read answered within timeout plus 64 with RREADY high, then late completions."""
