@@ -150,6 +150,9 @@ last AR, when any length fits. An AR that appears on the port sooner than that
 is therefore taken no earlier than its second cycle. In a stream of ARs this
 costs nothing, because the decode stage takes at most one AR every three
 cycles, and an AR that comes after 256 idle cycles is taken at once. An assertion checks that the AR fields stay stable while ARVALID waits.
+The rule can add a fixed number of cycles to every AR (``PACE_EXTRA`` in
+``lrc_axi_out_read``, zero today), in which case the saturation point moves up
+by the same amount.
 
 The read pipeline has four registered stages:
 

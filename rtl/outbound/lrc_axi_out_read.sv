@@ -55,37 +55,43 @@ module lrc_axi_out_read
   // ===========================================================================
   // PACING
   // ===========================================================================
-  // An AR of L beats is taken only L or more cycles after the previous one.
-  // The decision is made one cycle ahead from the AR that waits on the port,
-  // whose fields AXI keeps stable, so ar_ready comes from flops. An AR that
-  // appears less than 256 cycles after the previous one therefore waits one
-  // cycle before its length is known.
-  logic [8:0] since_accept;  // saturates at 256
-  logic [8:0] since_next;
-  logic       pace_ready;
-  logic       request_ready;
-  logic       ar_take;
+  // An AR of L beats is taken only L + PACE_EXTRA or more cycles after the
+  // previous one. The decision is made one cycle ahead from the AR that waits
+  // on the port, whose fields AXI keeps stable, so ar_ready comes from flops.
+  // An AR that appears sooner than PACE_FULL cycles after the previous one
+  // therefore waits one cycle before its length is known.
+  localparam int unsigned PACE_EXTRA = 0;  // cycles added to every AR
+  localparam int unsigned PACE_FULL = 256 + PACE_EXTRA;  // any length fits from here
+  localparam int unsigned SINCE_BITS = $clog2(PACE_FULL + 1);
 
-  assign ar_ready = request_ready && pace_ready;
-  assign ar_take  = s_axi_req.ar_valid && ar_ready;
+  logic [SINCE_BITS-1:0] since_accept;  // saturates at PACE_FULL
+  logic [SINCE_BITS-1:0] since_next;
+  logic [SINCE_BITS-1:0] pace_need;  // AR on offer: its length less one, plus PACE_EXTRA
+  logic                  pace_ready;
+  logic                  request_ready;
+  logic                  ar_take;
+
+  assign ar_ready  = request_ready && pace_ready;
+  assign ar_take   = s_axi_req.ar_valid && ar_ready;
+  assign pace_need = SINCE_BITS'(s_axi_req.ar.len) + SINCE_BITS'(PACE_EXTRA);
 
   always_comb begin
     since_next = since_accept;
     if (ar_take) begin
-      since_next = 9'd1;
-    end else if (since_accept != 9'd256) begin
-      since_next = since_accept + 9'd1;
+      since_next = SINCE_BITS'(1);
+    end else if (since_accept != SINCE_BITS'(PACE_FULL)) begin
+      since_next = since_accept + SINCE_BITS'(1);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_accept <= 9'd256;
+      since_accept <= SINCE_BITS'(PACE_FULL);
       pace_ready   <= 1'b0;
     end else begin
       since_accept <= since_next;
-      pace_ready   <= since_next == 9'd256 ||
-                      (s_axi_req.ar_valid && !ar_take && since_next > {1'b0, s_axi_req.ar.len});
+      pace_ready   <= since_next == SINCE_BITS'(PACE_FULL) ||
+                      (s_axi_req.ar_valid && !ar_take && since_next > pace_need);
     end
   end
 
@@ -453,9 +459,9 @@ module lrc_axi_out_read
       s_axi_req.ar
   ));
 
-  // pacing: L beats at least L cycles after the previous AR
+  // pacing: L beats at least L + PACE_EXTRA cycles after the previous AR
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      ar_take |-> since_accept > {1'b0, s_axi_req.ar.len});
+      ar_take |-> since_accept > pace_need);
 
   // pieces stay inside one 128-byte block
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
