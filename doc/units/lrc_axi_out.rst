@@ -149,8 +149,9 @@ until the handshake, and it is also set once 256 cycles have passed since the
 last AR, when any length fits. An AR that appears on the port sooner than that
 is therefore taken no earlier than its second cycle. In a stream of ARs this
 costs nothing, because the decode stage takes at most one AR every three
-cycles, and an AR that comes after 256 idle cycles is taken at once. An assertion checks that the AR fields stay stable while ARVALID waits.
-The rule can add a fixed number of cycles to every AR (``PACE_EXTRA`` in
+cycles, and an AR that comes after 256 idle cycles is taken at once. An
+assertion checks that the AR fields stay stable while ARVALID waits. The rule
+can add a fixed number of cycles to every AR (``PACE_EXTRA`` in
 ``lrc_axi_out_read``, zero today), in which case the saturation point moves up
 by the same amount.
 
@@ -280,8 +281,8 @@ The done event for a posted write is queued with the P handshake of its last
 TLP, and lrc_tag_tracker turns it into an early B. The done queue has two
 entries and a registered room flag, so ``write_done_valid`` leaves from flops
 and one cycle after that handshake. The response of a done event is fixed when
-it is queued. A write whose strobes are all
-zero makes no TLP and is done at once. Misses, dropped ECAM writes and refused
+it is queued. A write whose strobes are all zero makes no TLP and is done at
+once. Misses, dropped ECAM writes and refused
 accesses consume their W beats and are done with DECERR, OKAY or SLVERR. In drain
 the emitter withdraws ``p_valid`` (the only case where it drops without a
 handshake), drops the run in the send stage, takes and discards W, and reports
@@ -309,13 +310,14 @@ The NP interface takes, in priority order, a CRS re-issue, the park head, then
 the read path. A TLP on offer stays selected until ``np_ready``.
 lrc_tag_tracker records one tag take per cycle, so a read piece does not take
 a tag in a cycle in which the park head takes one, and an assertion checks
-this. The read
-pieces and the park take their tags from registered room flags, so
-``np_ready`` and ``p_ready`` reach only flops. The only paths from an input
+this. The read pieces and the park take their tags from registered room flags,
+so ``np_ready`` and ``p_ready`` reach only flops. The only paths from an input
 port to an output port are the tag handshakes, from the tag offers,
 ``rd_take_ready``, ``read_ticket_ready`` and ``park_expire`` to the takes, and
 ``syn/constraint.sdc`` splits those nets on the assumption that lrc_tag_tracker
-drives the inputs from flops and a compare at most. Every I/O and
+drives the inputs from flops and a compare at most.
+
+Every I/O and
 configuration TLP is stored by its tag in an eight-entry store when it is
 accepted, and a re-issue sends the stored TLP again with the same tag.
 
