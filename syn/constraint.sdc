@@ -158,6 +158,10 @@ switch -exact -- $design {
     # budget, which leaves the sum under one cycle.
     lrc_input_budget {cpl_release_valid cpl_release np_sent_valid np_sent_tag np_cancel_valid
       np_cancel_tag} $reg_max $io_min
+    # the counterparts of the lrc_axi_out budgets below, driven from registers
+    # and, for rd_tag_valid, a compare on the reserved ring space
+    lrc_output_budget {rd_tag_valid np_tag_valid rd_take_ready read_ticket_ready park_expire} \
+      1426 $io_min
   }
   lrc_axi_in {
     # the counterpart of the lrc_rx_tl budget above
