@@ -114,6 +114,8 @@ module lrc_dl_tx
   logic         index_wanted;
   logic         index_urgent;
   logic         last_open;
+  logic         frame_partial;
+  pos_t         frame_partial_start;
 
   lrc_dl_tx_frame #(
       .POS_BITS(POS_BITS)
@@ -147,7 +149,9 @@ module lrc_dl_tx
       .index_wanted    (index_wanted),
       .index_urgent    (index_urgent),
       .last_open       (last_open),
-      .busy            (frame_busy)
+      .busy            (frame_busy),
+      .partial         (frame_partial),
+      .partial_start   (frame_partial_start)
   );
 
   // ===========================================================================
@@ -167,29 +171,31 @@ module lrc_dl_tx
       .LINES(LINES),
       .SLOTS(SLOTS)
   ) u_buffer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .link_reset  (drain_q.link_reset),
-      .kill        (kill),
-      .chunk_valid (chunk_valid),
-      .chunk_data  (chunk_data),
-      .chunk_count (chunk_count),
-      .chunk_bad   (chunk_bad),
-      .chunk_room  (chunk_room),
-      .write_pos   (write_pos),
-      .slot_data   (slot_data),
-      .slot_bad    (slot_bad),
-      .read_pos    (read_pos),
-      .data_end    (data_end),
-      .loaded      (loaded),
-      .consume     (consume),
-      .replay_load (replay_load),
-      .replay_start(replay_start),
-      .replay_done (replay_done),
-      .clean       (ring_clean),
-      .restoring   (restoring),
-      .inject      (replay_inject),
-      .ecc         (replay_ecc)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_reset   (drain_q.link_reset),
+      .kill         (kill),
+      .chunk_valid  (chunk_valid),
+      .chunk_data   (chunk_data),
+      .chunk_count  (chunk_count),
+      .chunk_bad    (chunk_bad),
+      .chunk_room   (chunk_room),
+      .write_pos    (write_pos),
+      .partial      (frame_partial),
+      .partial_start(frame_partial_start),
+      .slot_data    (slot_data),
+      .slot_bad     (slot_bad),
+      .read_pos     (read_pos),
+      .data_end     (data_end),
+      .loaded       (loaded),
+      .consume      (consume),
+      .replay_load  (replay_load),
+      .replay_start (replay_start),
+      .replay_done  (replay_done),
+      .clean        (ring_clean),
+      .restoring    (restoring),
+      .inject       (replay_inject),
+      .ecc          (replay_ecc)
   );
 
   // ===========================================================================

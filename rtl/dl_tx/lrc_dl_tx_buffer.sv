@@ -21,18 +21,20 @@ module lrc_dl_tx_buffer
     input  logic                                chunk_bad,
     output logic                                chunk_room,
     output logic        [   POS_BITS-1:0]       write_pos,
+    input  logic                                partial,        // drain rewinds to partial_start
+    input  logic        [   POS_BITS-1:0]       partial_start,
     // packer view
     output logic        [   SLOT_DWS-1:0][31:0] slot_data,
     output logic        [   SLOT_DWS-1:0]       slot_bad,
     output logic        [   POS_BITS-1:0]       read_pos,
-    output logic        [   POS_BITS-1:0]       data_end,      // DWs before this one are loaded
-    output logic        [SLOT_POS_BITS:0]       loaded,        // DWs from the read position on
+    output logic        [   POS_BITS-1:0]       data_end,       // DWs before this one are loaded
+    output logic        [SLOT_POS_BITS:0]       loaded,         // DWs from the read position on
     input  logic        [            4:0]       consume,
     // replay control
     input  logic                                replay_load,
     input  logic        [   POS_BITS-1:0]       replay_start,
     input  logic                                replay_done,
-    output logic                                clean,         // every appended line is in the RAM
+    output logic                                clean,          // every appended line is in the RAM
     output logic                                restoring,
     // RAM
     input  ecc_inject_t                         inject,
@@ -100,6 +102,24 @@ module lrc_dl_tx_buffer
 
   assign open_slot = write_pos_q[SLOT_POS_BITS-1:DW_INDEX_BITS];
   assign tail_slot = open_slot - 1'b1;
+
+  // CUT TLP REWIND
+  // A TLP cut off before its last beat holds at most 112 DWs, so the slot of
+  // its first line still holds that line. The later lines are dropped with
+  // their dirty flags, and the first line keeps its own.
+  logic                 rewind;
+  logic [SLOT_BITS-1:0] rewind_slot;
+  logic [    SLOTS-1:0] rewind_clear;
+
+  assign rewind = kill && !link_reset && partial;
+  assign rewind_slot = partial_start[SLOT_POS_BITS-1:DW_INDEX_BITS];
+
+  always_comb begin
+    rewind_clear = '0;
+    if (rewind && partial_start[POS_BITS-1:DW_INDEX_BITS] != write_line) begin
+      rewind_clear = ~(SLOTS'(1) << rewind_slot);
+    end
+  end
 
   // Finished lines go first, then the open line in a spare cycle.
   always_comb begin
@@ -271,6 +291,8 @@ module lrc_dl_tx_buffer
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         if (slot_appended[slot]) begin
           dirty[slot] <= 1'b1;
+        end else if (rewind_clear[slot]) begin
+          dirty[slot] <= 1'b0;
         end else if (write_issue && !restore_issue && !fill_issue
                      && write_slot == SLOT_BITS'(slot)) begin
           dirty[slot] <= 1'b0;
@@ -302,7 +324,15 @@ module lrc_dl_tx_buffer
       fill_active <= 1'b0;
       restoring   <= 1'b0;
     end else if (kill) begin
-      read_pos_q  <= write_pos_q;
+      if (rewind) begin
+        read_pos_q  <= partial_start;
+        write_pos_q <= partial_start;
+      end else if (chunk_valid) begin
+        read_pos_q  <= write_pos_q + pos_t'(chunk_count);
+        write_pos_q <= write_pos_q + pos_t'(chunk_count);
+      end else begin
+        read_pos_q <= write_pos_q;
+      end
       replay_mode <= 1'b0;
       fill_active <= 1'b0;
       restoring   <= 1'b0;
@@ -376,8 +406,14 @@ module lrc_dl_tx_buffer
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset || kill)
       pos_t'(consume) <= data_end - read_pos_q);
   // appends stay inside the buffer and never land on a line still dirty from before
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset || kill)
       chunk_valid |-> buffered + pos_t'(chunk_count) <= pos_t'(SLOT_DWS));
+  // a tail appended in a drain reaches the next line at most, which is clean
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset)
+      kill && chunk_valid |-> chunk_count <= 5'd5 && !dirty[open_slot+1'b1]);
+  // a cut TLP never reaches the slot of its own first line again
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || link_reset)
+      rewind |-> write_pos_q - partial_start <= pos_t'(CHUNK_LIMIT));
   // at most one finished line waits for the RAM
   logic [SLOTS-1:0] recent_slots;
 

@@ -38,7 +38,10 @@ module lrc_dl_tx_frame
     output logic                     index_wanted,      // a last beat waits in the input register
     output logic                     index_urgent,      // ... of a TLP in progress
     output logic                     last_open,         // newest TLP still arriving
-    output logic                     busy               // a TLP is partly appended
+    output logic                     busy,              // a TLP is partly appended
+    // a drain in this state takes the TLP's chunks back out of the ring
+    output logic                     partial,           // TLP appended up to its last beat
+    output logic      [POS_BITS-1:0] partial_start      // ring position of its framing DW
 );
 
   localparam int unsigned DW_BITS = 32;
@@ -165,7 +168,10 @@ module lrc_dl_tx_frame
   assign take = !kill && held_valid && !tail_pending && beat_ok && (!is_start || start_ok)
       && (in_tlp || held.sop);
 
-  assign chunk_valid = !kill && (tail_pending ? chunk_room : take);
+  // The tail chunk of a TLP whose last beat was taken is appended even in a
+  // drain, because its index entry and sequence number already stand. It fits
+  // without room, since the drain discards what the packer has not read.
+  assign chunk_valid = tail_pending ? chunk_room || kill : take;
   assign chunk_bad = tail_pending ? tlp_bad : (tlp_bad && !is_start) || held.bad;
 
   assign desc_valid = take && is_start;
@@ -178,6 +184,7 @@ module lrc_dl_tx_frame
   assign index_end = is_start ? write_pos + POS_BITS'(ring_length) : tlp_end;
   assign seq_advance = index_write && !index_dead;
   assign busy = in_tlp || tail_pending;
+  assign partial = in_tlp;
   assign index_wanted = held_valid && held.eop && !tail_pending;
   assign index_urgent = index_wanted && in_tlp;
 
@@ -209,6 +216,14 @@ module lrc_dl_tx_frame
       if (is_start) begin
         tlp_4dw <= header_4dw;
       end
+    end
+  end
+
+  // Tracks the write position between TLPs and holds it while one is open,
+  // so take does not drive its enable.
+  always_ff @(posedge clk) begin
+    if (!in_tlp) begin
+      partial_start <= write_pos;
     end
   end
 

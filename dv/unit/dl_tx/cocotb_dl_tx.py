@@ -569,6 +569,82 @@ async def test_drain_without_link_reset(dut):
     await bench.finish()
 
 
+async def replay_everything(bench, count):
+    """NAK with nothing acknowledged, then expect every TLP replayed once in order."""
+    bench.replayed.clear()
+    bench.acks.append((bench.cycle + 1, 1, 4095))
+    await bench.run_until(lambda: len(bench.replayed) >= count, 2000, "replay of the ring")
+    await bench.run(50)
+    assert bench.replayed == [(seq, False) for seq in range(count)], bench.replayed
+
+
+@cocotb.test(timeout_time=30, timeout_unit="us")
+async def test_drain_cut_without_link_reset(dut):
+    """A TLP cut off by a drain in the frame stage leaves nothing in the ring that a later
+    replay reads, and a TLP whose last beat was taken stays whole."""
+    bench = await setup(dut, seed=31, timer_limit=60000)
+    rng = random.Random(31)
+    frame = dut.u_dut.u_frame
+    bench.acks_enabled = False
+    bench.add(mixed(rng, 6))
+    await bench.run_until(lambda: bench.receiver.fresh_index == 6, 500, "first TLPs")
+
+    # CUT BEFORE THE LAST BEAT
+    bench.add([make_tlp(rng, "mwr64", length=64)])
+    bench.hold_inside = True
+    await bench.run_until(lambda: int(frame.in_tlp.value) == 1, 200, "write held inside")
+    await bench.run(5)
+    dut.drain.value = 1
+    bench.beats = []
+    bench.offered.pop()
+    bench.hold_inside = False
+    await bench.run(20)
+    dut.drain.value = 0
+    await bench.run(10)
+    bench.add(mixed(rng, 6))
+    await bench.run_until(lambda: bench.receiver.fresh_index == 12, 500, "TLPs after the drain")
+    await replay_everything(bench, 12)
+
+    # CUT WITH ONLY THE TAIL CHUNK LEFT
+    # Each write is one input beat and a one-DW tail chunk. With the link stopped the
+    # buffer fills until a tail waits for room, and the drain comes then.
+    bench.ready_probability = 0.0
+    bench.add([make_tlp(rng, "mwr64", length=12) for _ in range(16)])
+    await bench.run_until(lambda: int(frame.tail_pending.value) == 1
+                          and int(frame.chunk_room.value) == 0, 500, "tail waiting for room")
+    await bench.run(3)
+    assert int(frame.tail_pending.value) == 1
+    whole = len(bench.offered) - len(bench.pending) - (1 if bench.beats else 0) \
+        - int(frame.held_valid.value)
+    assert bench.tlp_stalls == {"fresh": 0, "replay": 0}, bench.tlp_stalls
+    dut.drain.value = 1
+    bench.pending.clear()
+    bench.beats = []
+    del bench.offered[whole:]
+    await bench.run(2)
+    bench.ready_probability = 1.0
+    await bench.run(18)
+    dut.drain.value = 0
+    await bench.run(10)
+
+    # The drain cut a TLP on the link, which the decoder counted as cycles without a beat.
+    # Taken TLPs that the drain kept off the link have their numbers and come in the replay.
+    bench.decoder = BeatDecoder()
+    bench.tlp_stalls = {"fresh": 0, "replay": 0}
+    receiver = bench.receiver
+    assert receiver.fresh_index < whole, "every taken write left before the drain"
+    for tlp in bench.offered[receiver.fresh_index:whole]:
+        receiver.history[receiver.model_seq] = tlp.wire()
+        receiver.model_seq = (receiver.model_seq + 1) % 4096
+        receiver.fresh_index += 1
+    bench.add(mixed(rng, 4))
+    await bench.run_until(lambda: receiver.fresh_index == len(bench.offered), 500,
+                          "TLPs after the second drain")
+    await replay_everything(bench, len(bench.offered))
+    bench.acks_enabled = True
+    await bench.finish()
+
+
 @cocotb.test(timeout_time=20, timeout_unit="us")
 async def test_protocol_error(dut):
     """An ACK for a sequence number never sent is reported and ignored."""

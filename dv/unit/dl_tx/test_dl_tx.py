@@ -28,6 +28,7 @@ TESTS = [
     "test_dllps",
     "test_drain_and_link_reset",
     "test_drain_without_link_reset",
+    "test_drain_cut_without_link_reset",
     "test_protocol_error",
     "test_random_traffic",
     "test_replay_ecc",
