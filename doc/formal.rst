@@ -182,9 +182,9 @@ to 7 DWs.
 Drain is free in this harness. It rises at any time and ends either with a
 one-cycle link reset or without one, and the free position and the last
 finished purge are compared in every cycle, during drain too. A drain that
-cuts off a TLP in the frame stage is the one exception. It ends only with a
-link reset, because the unit leaves the partly appended chunks of that TLP
-in the ring (see the unit document).
+cuts off a TLP in the frame stage takes its record out of the shadow ring and
+moves the write position back to its start, as the stream buffer of the unit
+does.
 
 The proof of the 2047 limit instantiates the unit with the product's 2048
 index entries and cuts the index RAM out with ``cutpoint``, so its data is
@@ -216,7 +216,7 @@ Left out
 - Drain and ``link_reset`` are free in the harness of ``lrc_tag_table``,
   shaped as ``lrc_err`` drives them (drain rises at any time and ends only
   with a one-cycle link reset). In the ``lrc_dl_tx_replay`` harness drain may
-  also end without a link reset, unless it cut off a TLP in the frame stage. ``lrc_ring`` has no drain
+  also end without a link reset. ``lrc_ring`` has no drain
   input, and its ``flush`` is ``drain.link_reset`` at every instance and is
   free in its harness. Drain and link reset are held low in the harness of
   ``lrc_order``, and ``lrc_fifo`` has only ``flush``.

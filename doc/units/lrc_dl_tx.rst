@@ -338,9 +338,21 @@ discarded.
 ACKs and NAKs received during drain are ignored. A purge already accepted
 still completes, whether it is pending or its index read is in flight, so a
 drain that ends without a link reset leaves the free position at the end of
-the TLP named by ACKD_SEQ. A TLP cut off in the frame stage leaves the chunks
-already appended in the ring without an index entry, so a drain that cut off a
-TLP must end with a link reset before new TLPs are sent.
+the TLP named by ACKD_SEQ.
+
+A drain leaves the ring holding whole TLPs only, so a replay after a drain
+that ends without a link reset reads it correctly:
+
+- A TLP cut off before its last beat was taken has no index entry and no
+  sequence number yet. The ring write position and the buffer read position
+  move back to its framing DW, and the dirty flags of the lines after its
+  first line are cleared. Such a TLP holds at most 112 DWs (512 payload
+  bytes), so the buffer slot of its first line still holds that line.
+- A TLP whose last beat was taken has its index entry and number. Its tail
+  chunk of at most five DWs is appended in the drain if it was still pending,
+  so the TLP stays whole in the ring and a later replay sends it. The tail is
+  appended even without buffer room, because it reaches at most the next line,
+  which is never dirty, and the drain discards what the packer has not read.
 
 ``drain.link_reset`` also clears the sequence numbers, the ring pointers, the
 purge and timer state, REPLAY_NUM, the pending ACK or NAK and the output queue.
@@ -396,6 +408,8 @@ progress and the output queue has room.
      - drain in mid-traffic, link reset, sequence numbers from 0 again
    * - ``test_drain_without_link_reset``
      - drain raised while the index read of an ACK purge is in flight and dropped without a link reset, then a full ring of 256-byte writes with the sequence numbers going on
+   * - ``test_drain_cut_without_link_reset``
+     - drain without a link reset that cuts off a 256-byte write after its first beat, then one that comes while a tail chunk waits for buffer room under a stopped link, each followed by new TLPs and a NAK whose replay must send every TLP of the ring once, in order and as first sent
    * - ``test_protocol_error``
      - an ACK for a number never sent
    * - ``test_random_traffic``

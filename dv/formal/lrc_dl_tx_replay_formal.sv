@@ -99,12 +99,9 @@ module lrc_dl_tx_replay_formal
   // DRAIN, LINK STATE AND SETTINGS
   // ===========================================================================
   // Drain rises at any time and ends with or without a one-cycle link reset.
-  // It ends without one only when no TLP was cut off in the frame stage,
-  // because such a TLP leaves its partly appended chunks in the ring.
   logic                             drain_level;
   logic                             link_reset;
   logic                             kill;
-  logic                             cut;  // a drain cut off a TLP in the frame stage
   logic                             frame_open;
 
   assign link_reset = drain_level && choice[1];
@@ -117,16 +114,8 @@ module lrc_dl_tx_replay_formal
       drain_level <= choice[2];
     end else if (!drain_level) begin
       drain_level <= &choice[8:3];  // rare in simulation
-    end else if (!cut && !frame_open && choice[48] && choice[49]) begin
+    end else if (choice[48] && choice[49]) begin
       drain_level <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || link_reset) begin
-      cut <= 1'b0;
-    end else if (kill && frame_open) begin
-      cut <= 1'b1;
     end
   end
 
@@ -223,6 +212,7 @@ module lrc_dl_tx_replay_formal
   // The packer drains fresh data at any pace. A replay fills the buffer from
   // the free position in steps of up to 7 DWs.
   logic replay_mode;
+  pos_t open_start;
   pos_t fill_end;
   pos_t fill_room;
   pos_t fill_step;
@@ -240,7 +230,13 @@ module lrc_dl_tx_replay_formal
       replay_mode <= 1'b0;
       restoring   <= 1'b0;
     end else if (kill) begin
-      read_pos    <= write_pos;
+      // a TLP cut off in the frame stage is taken back out of the ring
+      if (frame_open) begin
+        write_pos <= open_start;
+        read_pos  <= open_start;
+      end else begin
+        read_pos <= write_pos;
+      end
       replay_mode <= 1'b0;
       restoring   <= 1'b0;
     end else begin
@@ -310,6 +306,7 @@ module lrc_dl_tx_replay_formal
   record_ptr_t        acked_record;
   logic        [10:0] issue_link_length;
 
+  assign open_start        = records[RECORD_BITS'(write_record-1'b1)].start;
   assign issue_entry       = records[issue_record[RECORD_BITS-1:0]];
   assign push_entry        = records[push_record[RECORD_BITS-1:0]];
   assign free_entry        = records[free_record[RECORD_BITS-1:0]];
@@ -395,6 +392,8 @@ module lrc_dl_tx_replay_formal
         write_record <= write_record + 1'b1;
       end else if (end_take) begin
         records[RECORD_BITS'(write_record-1'b1)].dead <= index_dead;
+      end else if (kill && frame_open) begin
+        write_record <= write_record - 1'b1;
       end
       if (seq_advance) begin
         expect_next <= expect_next + 1'b1;
@@ -671,7 +670,6 @@ module lrc_dl_tx_replay_formal
     logic read_pipeline;
     logic walker_state;
     logic mode_match;
-    logic cut_drain;
   } invariants_t;
 
   invariants_t keeps;
@@ -689,7 +687,7 @@ module lrc_dl_tx_replay_formal
       logic        closed;
       index  = first_record + record_ptr_t'(offset);
       entry  = records[index[RECORD_BITS-1:0]];
-      closed = !((frame_open || cut) && index == record_ptr_t'(write_record - 1'b1));
+      closed = !(frame_open && index == record_ptr_t'(write_record - 1'b1));
       if (record_ptr_t'(offset) < window) begin
         if (!entry.dead) begin
           live_after = live_after + 1'b1;
@@ -698,7 +696,8 @@ module lrc_dl_tx_replay_formal
           keeps.records_seq = 1'b0;
         end
         if (pos_t'(write_pos - entry.start) < pos_t'(MIN_LENGTH * (int'(window) - offset)) ||
-            pos_t'(write_pos - entry.start) > pos_t'(RING_DWS)) begin
+            pos_t'(write_pos - entry.start) > pos_t'(RING_DWS) ||
+            entry.length < 4'(MIN_LENGTH)) begin
           keeps.records_room = 1'b0;
         end
         if (record_ptr_t'(offset + 1) < window) begin
@@ -807,14 +806,13 @@ module lrc_dl_tx_replay_formal
   end
 
   // The last finished TLP was nullified, so its entry is dead. A TLP cut off
-  // by a drain wrote no entry, and the link reset that then ends the drain
-  // clears the ring.
+  // by a drain wrote no entry and leaves no record.
   logic    closed_present;
   record_t closed_entry;
 
   assign closed_present = window > record_ptr_t'(frame_open);
   assign closed_entry = records[RECORD_BITS'(write_record-1'b1-record_ptr_t'(frame_open))];
-  assign keeps.dead_cell = cut || !closed_present || !closed_entry.dead ||
+  assign keeps.dead_cell = !closed_present || !closed_entry.dead ||
       (cells[INDEX_BITS'(next_seq)][POS_BITS] &&
        cell_check[INDEX_BITS'(next_seq)] == cells[INDEX_BITS'(next_seq)][ENTRY_BITS+:8]);
 
@@ -838,7 +836,6 @@ module lrc_dl_tx_replay_formal
           u_replay.lookup[1].start == lookup_entry[1].start &&
           u_replay.lookup[1].length == 11'(lookup_entry[1].length) + 11'd1)) &&
       4'(desc_count) + 4'(u_replay.walk_in_flight) <= 4'(DESC_DEPTH);
-  assign keeps.cut_drain = !cut || kill;
   assign keeps.mode_match = replay_mode == (u_replay.mode == MODE_REPLAY) &&
       (u_replay.mode != MODE_REPLAY || !frame_open);
 
