@@ -134,8 +134,9 @@ refused own MSI is reported as Completer abort without a header. Refusals are
 reported in a drain too, because W beats sent before it may have carried data.
 
 A device read that ends in a CA completion is also reported as Completer
-abort, without a header, when the completion is handed to lrc_tx_tl. The
-request header is not kept for reads.
+abort, with the header of the read logged, when the completion is handed to
+lrc_tx_tl. When a refused write and a CA completion are reported in the same
+cycle, the write's header is logged.
 
 The report is registered, so ``err`` follows the B handshake by one cycle.
 
@@ -190,6 +191,15 @@ When any beat of a piece comes back with an error response, the piece produces
 one completion with status CA and no data, carrying the Byte Count and Lower
 Address it would have had. Later pieces of that request are dropped and their
 slots freed. Earlier pieces were already sent normally.
+
+For the error log, every slot keeps the encoded header of the read that owns
+it in a ``lrc_regfile``. The entry of the next slot is written in every cycle
+of the split while that slot is free, so the write enable does not depend on
+ARREADY, and a slot is never written while it is owned. The register file is
+read at the slot of the head piece, and the header of a piece that ends in CA
+is held beside its completion until lrc_tx_tl takes it. The whole wire header
+is kept, because the fields the completion does not already carry would need
+the same two macro columns.
 
 Drain
 -----
@@ -258,6 +268,8 @@ Buffers
      - 32 KB, ``lrc_ram`` with SECDED, two banks of 256 lines
    * - piece queue
      - 128 entries of 76 bits, head in flops, the rest in a ``lrc_regfile``
+   * - read headers
+     - 128 entries of 128 bits, one per slot, ``lrc_regfile``
    * - R tracking queue
      - 128 entries of 9 bits, flops
    * - write jobs, ring lines
@@ -282,7 +294,11 @@ recovery, more reads than slots, drain under traffic, and reset under traffic.
 Refused writes are checked by ``write_error_response_reported``. The host
 answers SLVERR and DECERR for chosen writes and for an own MSI, and the test
 compares each logged header with the testbench's own encoding of the MWr.
-``device_read_axi_error`` checks the report for CA completions.
+``device_read_axi_error`` checks that each CA completion is reported once, in
+completion order, with the testbench's own encoding of the read's header
+logged. Its second part fails twelve reads back to back, four of them with
+64-bit addresses, while lrc_tx_tl takes completions in 40 % of cycles, so
+headers are held while a completion waits.
 ``msi_in_drain`` writes an own MSI after a ring ECC stop, one queued when a
 drain starts and one offered during the drain, checks their data in host
 memory, and checks that ``manager_idle`` is never high while an MSI is offered.
@@ -325,6 +341,5 @@ Known limits
 
 - The B header log (32 entries of 128 bits) is exactly at the 4,096-bit size
   that the layout flow accepts as a flop array.
-- A Completer abort on a device read has no header logged.
 - The synthesis figures above are of one unit run before layout. ``make synth``
   has not been run for the whole design with these sources.

@@ -129,10 +129,12 @@ module lrc_axi_in
   logic                       piece_pop;
   dma_piece_t                 piece;
   logic                       piece_error;
+  hdr_wire_t                  piece_header;
   logic                       drop_valid;
   logic       [SLOT_BITS-1:0] drop_slot;
   logic                       read_idle;
   logic                       cpl_idle;
+  hdr_wire_t                  abort_header;
 
   lrc_axi_in_read #(
       .CFG(CFG)
@@ -157,6 +159,7 @@ module lrc_axi_in
       .piece_pop       (piece_pop),
       .piece           (piece),
       .piece_error     (piece_error),
+      .piece_header    (piece_header),
       .buffer_read     (read_buffer_read),
       .buffer_data     (read_buffer_data),
       .buffer_ecc      (read_buffer_ecc),
@@ -177,11 +180,13 @@ module lrc_axi_in
       .piece_pop   (piece_pop),
       .piece       (piece),
       .piece_error (piece_error),
+      .piece_header(piece_header),
       .drop_valid  (drop_valid),
       .drop_slot   (drop_slot),
       .cpl_valid   (dma_cpl_valid),
       .cpl_ready   (dma_cpl_ready),
       .cpl         (dma_cpl),
+      .cpl_header  (abort_header),
       .idle        (cpl_idle)
   );
 
@@ -215,11 +220,13 @@ module lrc_axi_in
   // ===========================================================================
   // ERRORS
   // ===========================================================================
-  // A refused write logs its header. A CA completion is reported without one,
-  // because the header of the read is not kept, and the own MSI has none.
+  // A refused write and a CA completion log the header of their request, and
+  // the write goes first when both come in one cycle. The own MSI has none.
   logic read_abort;
+  logic write_logged;
 
-  assign read_abort = dma_cpl_valid && dma_cpl_ready && dma_cpl.hdr.cpl_status == CPL_CA;
+  assign read_abort   = dma_cpl_valid && dma_cpl_ready && dma_cpl.hdr.cpl_status == CPL_CA;
+  assign write_logged = refused_valid && !refused_own;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,9 +235,9 @@ module lrc_axi_in
       err                            <= '0;
       err.set[ERR_UNCORRECTABLE_INT] <= ring_uncorrectable;
       err.set[ERR_COMPLETER_ABORT]   <= refused_valid || read_abort;
-      err.log_valid                  <= refused_valid && !refused_own;
-      err.log_kind                   <= refused_valid ? ERR_COMPLETER_ABORT : ERR_UNCORRECTABLE_INT;
-      err.log_hdr                    <= refused_hdr;
+      err.log_valid                  <= write_logged || read_abort;
+      err.log_kind                   <= ERR_COMPLETER_ABORT;
+      err.log_hdr                    <= write_logged ? refused_hdr : abort_header;
     end
   end
 

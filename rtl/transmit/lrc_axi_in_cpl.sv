@@ -13,6 +13,7 @@ module lrc_axi_in_cpl
     output logic                       piece_pop,
     input  dma_piece_t                 piece,
     input  logic                       piece_error,
+    input  hdr_wire_t                  piece_header,  // a cycle after the piece was at the head
     // pieces of a failed request free their slot here
     output logic                       drop_valid,
     output logic       [SLOT_BITS-1:0] drop_slot,
@@ -20,6 +21,7 @@ module lrc_axi_in_cpl
     output logic                       cpl_valid,
     input  logic                       cpl_ready,
     output dma_cpl_t                   cpl,
+    output hdr_wire_t                  cpl_header,    // request a CA completion answers
     output logic                       idle
 );
 
@@ -139,6 +141,28 @@ module lrc_axi_in_cpl
   end
 
   assign idle = !cpl_valid && !active;
+
+  // REQUEST HEADER
+  // The header of an aborted piece arrives the cycle after its completion is
+  // formed, and is held from then on while the completion waits.
+  logic      header_fresh;
+  hdr_wire_t header_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_fresh <= 1'b0;
+    end else begin
+      header_fresh <= step && abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (header_fresh) begin
+      header_held <= piece_header;
+    end
+  end
+
+  assign cpl_header = header_fresh ? piece_header : header_held;
 
   // ===========================================================================
   // ASSERTIONS

@@ -34,6 +34,7 @@ module lrc_axi_in_read
     input  logic                             piece_pop,
     output dma_piece_t                       piece,
     output logic                             piece_error,       // the piece saw an AXI error
+    output hdr_wire_t                        piece_header,      // request of the piece last read
     // read buffer, read by lrc_tx_tl
     input  line_read_t                       buffer_read,
     output line_data_t                       buffer_data,
@@ -66,10 +67,7 @@ module lrc_axi_in_read
   logic     [10:0] left_dw;  // DWs not yet cut
   logic     [12:0] left_bytes;  // byte count at the next piece
   logic            first_piece;
-  // verilator lint_off UNUSEDSIGNAL
-  // only the fields that completions copy are read back
   tlp_hdr_t        request;
-  // verilator lint_on UNUSEDSIGNAL
   logic     [ 1:0] first_offset;  // bytes before the first enabled byte
   logic            accept;
 
@@ -337,6 +335,28 @@ module lrc_axi_in_read
   // verilator lint_on PINCONNECTEMPTY
 
   assign piece_valid = piece_head_valid && pieces_arrived != '0 && !flush;
+
+  // ===========================================================================
+  // REQUEST HEADERS
+  // ===========================================================================
+  // Each slot keeps the header of the request that owns it, for the log of a
+  // CA completion. The write runs in every cycle of the split while the next
+  // slot is free, so its enable does not wait for ARREADY. The read follows
+  // the head piece, whose slot stays owned until its completion is released,
+  // so the two never meet in one row.
+  lrc_regfile #(
+      .WIDTH($bits(hdr_wire_t)),
+      .DEPTH(SLOTS)
+  ) u_headers (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (splitting && !slot_owned[alloc_slot]),
+      .write_addr(alloc_slot),
+      .write_data(hdr_encode(request)),
+      .read      (piece_valid),
+      .read_addr (piece_index),
+      .read_data (piece_header)
+  );
 
   // ===========================================================================
   // R INTO THE READ BUFFER

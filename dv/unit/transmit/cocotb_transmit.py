@@ -527,14 +527,42 @@ async def device_read_axi_error(dut):
     await run_reads(env, requests, 128)
     first = [t for t in env.sink.tlps if t.hdr.tag == 1]
     assert first[-1].hdr.status == CPL_CA and len(first) == 5
-    # each CA completion is reported as completer abort, without a header
-    aborts = [t for t in env.sink.tlps if t.hdr.status == CPL_CA]
-    assert len(aborts) == 2
-    assert [(errors, logged) for _, errors, logged, _, _ in env.in_reports] == [(1 << ERR_COMPLETER_ABORT, 0)] * 2
+    # each CA completion is reported as completer abort with the header of its read
+    check_abort_reports(env, requests, 2)
+
+    # aborts back to back while the completions wait, 64-bit addresses among them
+    env.sink.tlps.clear()
+    env.in_reports.clear()
+    env.sink.busy = 0.4
+    failing = []
+    for index in range(12):
+        address = (0x7_0000_0000 if index % 3 == 0 else 0) + 0x34000 + 0x1000 * index + 4 * index
+        length = 1 + 7 * index
+        env.host.error_lines.add(address // 64)
+        failing.append(env.device_read(address, length, first_be=0xF, last_be=0x7, tag=100 + index,
+                                       ro=index & 1, ido=index >> 1 & 1, tc=index % 8))
+    env.order.reads.clear()
+    await run_reads(env, failing, 128)
+    check_abort_reports(env, failing, len(failing))
+
     # slots are all back: a full set of reads still completes
+    env.sink.busy = 1.0
     more = random_reads(env, 40, first_tag=10)
     env.host.error_lines = set()
     await run_reads(env, more, 128)
+
+
+def check_abort_reports(env, requests, count):
+    """One completer abort report per CA completion, in completion order, logging its read's header."""
+    by_tag = {request.tag: request for request in requests}
+    aborts = [t for t in env.sink.tlps if t.hdr.status == CPL_CA]
+    assert len(aborts) == count, len(aborts)
+    assert len(env.in_reports) == count, env.in_reports
+    for abort, (_, errors, logged, kind, header) in zip(aborts, env.in_reports):
+        expected = by_tag[abort.hdr.tag].wire()
+        assert errors == 1 << ERR_COMPLETER_ABORT, hex(errors)
+        assert logged and kind == ERR_COMPLETER_ABORT, (logged, kind)
+        assert header == expected, (abort.hdr.tag, hex(header), hex(expected))
 
 
 @cocotb.test()
