@@ -186,6 +186,13 @@ module lrc_axi_in_cpl
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       step && !drop && !abort && !last_chunk |->
                    chunk_end[3:0] == 4'd0);
+  // a CA header stays with its completion until it is taken
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      header_fresh |-> cpl_valid && cpl.hdr.cpl_status == CPL_CA);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cpl_valid && !cpl_ready && !flush |=> $stable(
+      cpl_header
+  ));
 `endif
 
 endmodule

@@ -510,6 +510,9 @@ module lrc_axi_in_read
       slots_used <= SLOT_COUNT_BITS'(SLOTS));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) r_write |-> track_valid);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) piece_pop |-> piece_valid);
+  // the header of an owned slot is never rewritten, and a read never meets a write
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      piece_valid |-> slot_owned[piece_index]);
 `endif
 
 endmodule
