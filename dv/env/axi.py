@@ -163,6 +163,7 @@ class HostMemory:
         self.b_delay = 0
         self.r_latency = 8
         self.reorder = False
+        self.read_errors = set()          # 64-byte lines whose R beats carry SLVERR
         self.cycle = 0
         self.aw_queue = deque()
         self.w_beats = deque()
@@ -307,7 +308,7 @@ class HostMemory:
             value = int.from_bytes(self.dump(base, LANES), "little")
             sig("rid").value = read.axi_id
             sig("rdata").value = value
-            sig("rresp").value = 0
+            sig("rresp").value = 2 if base // LANES in self.read_errors else 0
             sig("rlast").value = int(read.sent + 1 == read.beats)
 
     def reset(self):

@@ -4,8 +4,9 @@ from collections import Counter, deque
 import cocotb
 
 from env.packets import Packet, tlp_packet
-from env.tlp import ERR_FATAL, MSG_ROUTE_RC, cpl_tlp, decode, mrd_tlp, msg_tlp, mwr_tlp
+from env.tlp import CPL_CA, ERR_FATAL, MSG_ROUTE_RC, cpl_tlp, decode, mrd_tlp, msg_tlp, mwr_tlp
 from model.rules import read_bytes_wanted
+from model.refmodel import ErrorExpectation
 from model.scoreboard import SLVERR, ContainmentChecker, TagScoreboard
 from tb import DEVICE_ID, HOST_BUFFER, MEM_WINDOW, Testbench
 
@@ -669,3 +670,39 @@ async def dr19_completion_behind_cpu_write_with_ido(dut):
     first_cpl = next(i for i, h in enumerate(order) if h.is_cpl)
     assert any(h.is_mem and h.has_data for h in order[:first_cpl]), "completion left before the CPU writes"
     tb.check(require_answers=False)
+
+
+@cocotb.test()
+async def completer_abort_read_header_logged(dut):
+    """Device reads answered with SLVERR end in one CA completion and log the read's own header."""
+    tb = Testbench(dut)
+    await tb.bring_up()
+    bit_of = {"COMPLETER_ABORT": tb.reg("LRC_ERR_COMPLETER_ABORT")}
+    for tag, address in ((0x21, HOST_BUFFER + 0x2040), (0x22, 0x2_0000_0000 + HOST_BUFFER + 0x3080)):
+        raw = mrd_tlp(address, 256, requester_id=DEVICE_ID, tag=tag, attr=2)
+        assert tb.inbound.classify(raw) == ("complete", None)
+        # the error lands in the second piece, so the first one completes normally
+        pieces = tb.inbound.host_read_pieces(raw)
+        tb.host.read_errors.add(pieces[1][0] // 64)
+        tb.port.send_direct(raw)
+        await tb.wait_for(lambda: any(decode(c).status == CPL_CA for c in tb.completions_for(tag)),
+                          TIMEOUT, "CA completion")
+        await tb.cycles(50)
+        completions = [decode(c) for c in tb.completions_for(tag)]
+        assert completions[-1].status == CPL_CA and all(c.status == 0 for c in completions[:-1]), \
+            [c.status for c in completions]
+
+        expect = ErrorExpectation()
+        expect.expect("COMPLETER_ABORT")
+        status = await tb.read_reg("LRC_VSEC_ERR_STATUS")
+        assert not expect.check_status(status, bit_of), expect.check_status(status, bit_of)
+        first = await tb.read_reg("LRC_VSEC_FIRST_ERR")
+        assert first & tb.reg("LRC_VSEC_FIRST_ERR_PTR_MASK") == bit_of["COMPLETER_ABORT"], hex(first)
+        assert first & tb.reg("LRC_VSEC_FIRST_ERR_VALID") and first & tb.reg("LRC_VSEC_FIRST_ERR_HDR_VALID"), \
+            hex(first)
+        header = raw[:16].ljust(16, b"\0")
+        logged = [await tb.read_reg(f"LRC_VSEC_HEADER_LOG{index}") for index in range(4)]
+        expected = [int.from_bytes(header[4 * index:4 * index + 4], "big") for index in range(4)]
+        assert logged == expected, ([hex(v) for v in logged], [hex(v) for v in expected])
+        await tb.write_reg("LRC_VSEC_ERR_STATUS", status)
+    tb.check()

@@ -20,6 +20,7 @@ TESTS = [
     "dr15_aw_deadline_head_moving",
     "dr16_late_completion_after_timeout",
     "dr19_completion_behind_cpu_write_with_ido",
+    "completer_abort_read_header_logged",
 ]
 
 
