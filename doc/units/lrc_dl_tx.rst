@@ -442,11 +442,11 @@ Known limitations
   is being disabled or is down.
 - The replay timer starts when the ending beat is issued by the packer, up to
   the output queue depth of cycles before it leaves ``link_tx``.
-- With the eight-line buffer the unit maps to 157,688 cells and 34,763.8 um2,
-  with +386.8 ps of register-to-register slack at the slow corner. This was
+- With the drain rewind the unit maps to 162,129 cells and 35,112.7 um2,
+  with +338.0 ps of register-to-register slack at the slow corner. This was
   measured with the synthesis step and timing script of ``make synth`` run for
-  this unit alone. The deepest register path is the packer stage, from the
-  descriptor read pointer through the beat layout to the loaded count (28
-  levels). Unit ports miss on their own, from ``drain`` to ``tlp_ready``
-  (-501.9 ps, 10 levels) and from ``drain`` and ``settings`` to the buffer
-  pointers and the replay timer (25 to 26 levels).
+  this unit alone (``LRC_SYNTH_ONLY=lrc_dl_tx``). The deepest register path is
+  the packer stage, from the descriptor read pointer to the buffer read
+  position (29 levels). One endpoint misses, the ``tlp_ready`` port by
+  24.4 ps (21 levels from the ring write position through the ring room check
+  and the frame stage take), under the default half-cycle output budget.
