@@ -100,6 +100,10 @@ switch -exact -- $design {
   lrc_dl_tx {
     # the counterparts of the lrc_dl_rx budgets above
     lrc_input_budget {dl_state dllp_request acknak_received} $reg_max $io_min
+    # tlp_ready comes out of the ring room check and the frame stage take (21
+    # levels), and in lrc_tx_tl it only reaches the issue stage output queue
+    # (196 ps, 5 levels), so most of the cycle goes to this side
+    lrc_output_budget tlp_ready 700 $io_min
   }
   lrc_rx_tl {
     # the stream and its verdicts come from the check stage registers of lrc_dl_rx
@@ -171,5 +175,7 @@ switch -exact -- $design {
     # completion from the reject queue of lrc_rx_tl
     lrc_input_budget {dl_state tx_credit_limit dma_cpl_valid dma_cpl cpl_request_valid} \
       $reg_max $io_min
+    # the counterpart of the lrc_dl_tx budget on tlp_ready
+    lrc_input_budget tlp_ready 1176 $io_min
   }
 }

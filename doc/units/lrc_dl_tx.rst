@@ -447,6 +447,9 @@ Known limitations
   measured with the synthesis step and timing script of ``make synth`` run for
   this unit alone (``LRC_SYNTH_ONLY=lrc_dl_tx``). The deepest register path is
   the packer stage, from the descriptor read pointer to the buffer read
-  position (29 levels). One endpoint misses, the ``tlp_ready`` port by
-  24.4 ps (21 levels from the ring write position through the ring room check
-  and the frame stage take), under the default half-cycle output budget.
+  position (29 levels). Every path meets the clock, the worst by 116.7 ps
+  (``replay_empty``, 20 levels). ``tlp_ready`` runs 21 levels from the ring
+  write position through the ring room check and the frame stage take, and
+  meets its 700 ps output budget by 213.6 ps. It missed the default
+  half-cycle budget by 24.4 ps, and lrc_tx_tl needs only 196 ps behind that
+  port, so the SDC gives this side the larger share of the net.
