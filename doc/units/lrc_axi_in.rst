@@ -307,10 +307,10 @@ Synthesis
 ---------
 
 We synthesized the unit alone with the flow step and timing script that
-``make synth`` runs, with the project config and SDC and with the flop array
-limit at 4,096 bits (``SYNTH_MEMORY_MAX_BITS=4096``). The run used the speed
-script and took 32 minutes on a loaded machine. The largest flop array is the
-B header log of 4,096 bits. Slack is in picoseconds at the slow corner.
+``make synth`` runs (``LRC_SYNTH_ONLY=lrc_axi_in``), with the project config
+and SDC and with the flop array limit at 4,096 bits. The run took 5 minutes.
+The largest flop array is the B header log of 4,096 bits. Slack is in
+picoseconds at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -321,20 +321,24 @@ B header log of 4,096 bits. Slack is in picoseconds at the slow corner.
      - TNS
      - Failing endpoints
      - Register WNS
-   * - 81,017
-     - 23,844.2
-     - -308.3
-     - -1,531.4
-     - 11
-     - 663.2
+   * - 82,622
+     - 24,639.6
+     - -73.0
+     - -143.8
+     - 4
+     - 617.4
 
-Every failing path starts or ends at a unit port, the worst from ``drain`` to
-``write_ready``, ``read_ready``, the AXI requests and the ring read and from
-the MSI request to ``manager_idle``, so the result is ``ports only``. The worst register path
-(19 levels) is the DW address of the read splitter. Paths to and from the two
-``fakeregfile_128x64`` macros of the piece queue were timed separately with
-OpenSTA, because the timing script does not count register file macros as
-storage. The worst of them has 970.6 ps of slack.
+Every failing path starts or ends at a unit port, so the result is ``ports
+only``. The worst runs from the AXI responses through the AR handshake and the
+62-bit address step of the read splitter to its DW address (15 levels), and
+the next from the MSI request to ``write_ready`` (-14.6 ps, 8 levels). The
+worst register path (19 levels) is the same address step. These figures are
+of the sources before the address step became a block increment, and the unit
+has not been synthesized since. Paths to and from the four
+``fakeregfile_128x64`` macros of the piece queue and the read headers are not
+counted as storage by the timing script and were timed with OpenSTA on the
+same netlist. The worst path to a read header macro has 1,289.7 ps of slack,
+and the worst from one 1,563.6 ps.
 
 Known limits
 ------------
