@@ -205,11 +205,8 @@ module lrc_axi_in_read
         first_piece <= 1'b1;
         first_offset <= leading_bytes(read_request.hdr.first_be);
       end else if (cut) begin
-        // Every piece but the last ends on a 256-byte boundary, and the
-        // address is not used after the last one, so the step is an increment
-        // of the block number that does not wait for the piece length.
         splitting <= left_dw != 11'(piece_dw);
-        next_dw <= {next_dw[61:6] + 56'd1, 6'd0};
+        next_dw <= next_dw + 62'(piece_dw);
         left_dw <= left_dw - 11'(piece_dw);
         left_bytes  <= left_bytes - {4'd0, piece_dw, 2'b00} + (first_piece ? 13'(first_offset) : 13'd0);
         first_piece <= 1'b0;
@@ -513,9 +510,6 @@ module lrc_axi_in_read
       slots_used <= SLOT_COUNT_BITS'(SLOTS));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) r_write |-> track_valid);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) piece_pop |-> piece_valid);
-  // a piece that is not the last runs to the next 256-byte boundary
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      cut && left_dw != 11'(piece_dw) |-> 7'(next_dw[5:0]) + piece_dw == 7'd64);
   // the header of an owned slot is never rewritten, and a read never meets a write
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       piece_valid |-> slot_owned[piece_index]);
