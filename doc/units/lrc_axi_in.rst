@@ -332,9 +332,9 @@ Every failing path starts or ends at a unit port, so the result is ``ports
 only``. The worst runs from the AXI responses through the AR handshake and the
 62-bit address step of the read splitter to its DW address (15 levels), and
 the next from the MSI request to ``write_ready`` (-14.6 ps, 8 levels). The
-worst register path (19 levels) is the same address step. These figures are
-of the sources before the address step became a block increment, and the unit
-has not been synthesized since. Paths to and from the four
+worst register path (19 levels) is the same address step. The AR handshake
+enters that step as an enable, which synthesis folds into the carry chain
+without seeing the port's input delay. Paths to and from the four
 ``fakeregfile_128x64`` macros of the piece queue and the read headers are not
 counted as storage by the timing script and were timed with OpenSTA on the
 same netlist. The worst path to a read header macro has 1,289.7 ps of slack,
@@ -345,5 +345,7 @@ Known limits
 
 - The B header log (32 entries of 128 bits) is exactly at the 4,096-bit size
   that the layout flow accepts as a flop array.
+- The unit run misses the half-cycle budget of the AXI response port by
+  73.0 ps on the read splitter's address step (see Synthesis).
 - The synthesis figures above are of one unit run before layout. ``make synth``
   has not been run for the whole design with these sources.
