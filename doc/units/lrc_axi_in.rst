@@ -134,8 +134,9 @@ refused own MSI is reported as Completer abort without a header. Refusals are
 reported in a drain too, because W beats sent before it may have carried data.
 
 A device read that ends in a CA completion is also reported as Completer
-abort, without a header, when the completion is handed to lrc_tx_tl. The
-request header is not kept for reads.
+abort, with the header of the read logged, when the completion is handed to
+lrc_tx_tl. When a refused write and a CA completion are reported in the same
+cycle, the write's header is logged.
 
 The report is registered, so ``err`` follows the B handshake by one cycle.
 
@@ -190,6 +191,15 @@ When any beat of a piece comes back with an error response, the piece produces
 one completion with status CA and no data, carrying the Byte Count and Lower
 Address it would have had. Later pieces of that request are dropped and their
 slots freed. Earlier pieces were already sent normally.
+
+For the error log, every slot keeps the encoded header of the read that owns
+it in a ``lrc_regfile``. The entry of the next slot is written in every cycle
+of the split while that slot is free, so the write enable does not depend on
+ARREADY, and a slot is never written while it is owned. The register file is
+read at the slot of the head piece, and the header of a piece that ends in CA
+is held beside its completion until lrc_tx_tl takes it. The whole wire header
+is kept, because the fields the completion does not already carry would need
+the same two macro columns.
 
 Drain
 -----
@@ -258,6 +268,8 @@ Buffers
      - 32 KB, ``lrc_ram`` with SECDED, two banks of 256 lines
    * - piece queue
      - 128 entries of 76 bits, head in flops, the rest in a ``lrc_regfile``
+   * - read headers
+     - 128 entries of 128 bits, one per slot, ``lrc_regfile``
    * - R tracking queue
      - 128 entries of 9 bits, flops
    * - write jobs, ring lines
@@ -282,7 +294,11 @@ recovery, more reads than slots, drain under traffic, and reset under traffic.
 Refused writes are checked by ``write_error_response_reported``. The host
 answers SLVERR and DECERR for chosen writes and for an own MSI, and the test
 compares each logged header with the testbench's own encoding of the MWr.
-``device_read_axi_error`` checks the report for CA completions.
+``device_read_axi_error`` checks that each CA completion is reported once, in
+completion order, with the testbench's own encoding of the read's header
+logged. Its second part fails twelve reads back to back, four of them with
+64-bit addresses, while lrc_tx_tl takes completions in 40 % of cycles, so
+headers are held while a completion waits.
 ``msi_in_drain`` writes an own MSI after a ring ECC stop, one queued when a
 drain starts and one offered during the drain, checks their data in host
 memory, and checks that ``manager_idle`` is never high while an MSI is offered.
@@ -291,10 +307,10 @@ Synthesis
 ---------
 
 We synthesized the unit alone with the flow step and timing script that
-``make synth`` runs, with the project config and SDC and with the flop array
-limit at 4,096 bits (``SYNTH_MEMORY_MAX_BITS=4096``). The run used the speed
-script and took 32 minutes on a loaded machine. The largest flop array is the
-B header log of 4,096 bits. Slack is in picoseconds at the slow corner.
+``make synth`` runs (``LRC_SYNTH_ONLY=lrc_axi_in``), with the project config
+and SDC and with the flop array limit at 4,096 bits. The run took 5 minutes.
+The largest flop array is the B header log of 4,096 bits. Slack is in
+picoseconds at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -305,26 +321,31 @@ B header log of 4,096 bits. Slack is in picoseconds at the slow corner.
      - TNS
      - Failing endpoints
      - Register WNS
-   * - 81,017
-     - 23,844.2
-     - -308.3
-     - -1,531.4
-     - 11
-     - 663.2
+   * - 82,622
+     - 24,639.6
+     - -73.0
+     - -143.8
+     - 4
+     - 617.4
 
-Every failing path starts or ends at a unit port, the worst from ``drain`` to
-``write_ready``, ``read_ready``, the AXI requests and the ring read and from
-the MSI request to ``manager_idle``, so the result is ``ports only``. The worst register path
-(19 levels) is the DW address of the read splitter. Paths to and from the two
-``fakeregfile_128x64`` macros of the piece queue were timed separately with
-OpenSTA, because the timing script does not count register file macros as
-storage. The worst of them has 970.6 ps of slack.
+Every failing path starts or ends at a unit port, so the result is ``ports
+only``. The worst runs from the AXI responses through the AR handshake and the
+62-bit address step of the read splitter to its DW address (15 levels), and
+the next from the MSI request to ``write_ready`` (-14.6 ps, 8 levels). The
+worst register path (19 levels) is the same address step. The AR handshake
+enters that step as an enable, which synthesis folds into the carry chain
+without seeing the port's input delay. Paths to and from the four
+``fakeregfile_128x64`` macros of the piece queue and the read headers are not
+counted as storage by the timing script and were timed with OpenSTA on the
+same netlist. The worst path to a read header macro has 1,289.7 ps of slack,
+and the worst from one 1,563.6 ps.
 
 Known limits
 ------------
 
 - The B header log (32 entries of 128 bits) is exactly at the 4,096-bit size
   that the layout flow accepts as a flop array.
-- A Completer abort on a device read has no header logged.
+- The unit run misses the half-cycle budget of the AXI response port by
+  73.0 ps on the read splitter's address step (see Synthesis).
 - The synthesis figures above are of one unit run before layout. ``make synth``
   has not been run for the whole design with these sources.
