@@ -1,10 +1,12 @@
+import time
+
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 from cocotb_top_dma import fill, settle
 from cocotb_top_mmio import pattern, read_and_check, write_and_check
 from env.pcie_adapter import describe_peer, enumerate_ecam, peer_tree
-from tb import BAR2_SIZE, BAR_SIZE, HOST_BUFFER, MEM_WINDOW, MSI_ADDRESS, Testbench
+from tb import BAR2_SIZE, BAR_SIZE, CLOCK_PS, HOST_BUFFER, MEM_WINDOW, MSI_ADDRESS, Testbench
 
 # Outputs that must be known from the first cycle after reset
 CONTROL_OUTPUTS = [
@@ -15,32 +17,74 @@ CONTROL_OUTPUTS = [
     "link_tx_valid", "link_retrain_req", "link_hot_reset_req", "link_disable_req",
 ]
 
+UPDATEFC_PERIOD = 256
+
+# Wide outputs, sampled only to show that the start is unknown
+DATA_OUTPUTS = ["s_axi_rdata", "m_axi_wdata", "m_axi_awaddr", "link_tx_data", "apb_prdata"]
+
+
+def unknown_bits(dut, names):
+    counts = {name: sum(bit in "xzXZ" for bit in str(getattr(dut, name).value)) for name in names}
+    return {name: count for name, count in counts.items() if count}
+
 
 def unknown_controls(dut):
-    return [name for name in CONTROL_OUTPUTS if any(bit in "xzXZ" for bit in str(getattr(dut, name).value))]
+    return sorted(unknown_bits(dut, CONTROL_OUTPUTS))
+
+
+class Progress:
+    def __init__(self, tb):
+        self.tb = tb
+        self.start = time.monotonic()
+
+    def mark(self, step):
+        seconds = time.monotonic() - self.start
+        rate = self.tb.cycle / seconds if seconds else 0.0
+        self.tb.log.info(f"{step} at cycle {self.tb.cycle}, {seconds:.0f} s, {rate:.2f} cycles/s")
 
 
 @cocotb.test()
 async def reset_known(dut):
     """Every control output is known after reset, from an unknown start."""
     tb = Testbench(dut)
+    progress = Progress(tb)
+
+    # Icarus starts every flop unknown, which shows on the outputs before reset
+    dut.rst_n.value = 1
+    dut.clk.value = 0
+    await Timer(CLOCK_PS // 2, "ps")
+    controls = unknown_bits(dut, CONTROL_OUTPUTS)
+    data = unknown_bits(dut, DATA_OUTPUTS)
+    dut._log.info(f"before reset: unknown control bits {controls}, unknown data bits {sum(data.values())}")
+    if cocotb.SIM_NAME.lower().startswith("icarus"):
+        assert controls or data, "every output known before reset, so the start was not unknown"
+
     await tb.start()
     for _ in range(200):
         unknown = unknown_controls(dut)
         assert not unknown, f"unknown after reset at cycle {tb.cycle}: {unknown}"
         await RisingEdge(dut.clk)
+    progress.mark("checked")
 
 
 @cocotb.test()
 async def smoke(dut):
     """Enumeration, one MMIO write and read, one DMA write and one MSI."""
     tb = Testbench(dut)
+    progress = Progress(tb)
     await tb.start()
     unknown = unknown_controls(dut)
     assert not unknown, f"unknown after reset: {unknown}"
+
+    # The root port reaches DL_ACTIVE without sending an InitFC2 set, so the
+    # device leaves FC_INIT2 only on the first periodic UpdateFC. A short
+    # period keeps that wait short on the netlist.
+    await tb.write_reg("LRC_UPDATEFC_PERIOD", UPDATEFC_PERIOD)
     await tb.link_active()
+    progress.mark("link active")
     await tb.configure(subordinate_bus=0xFF)
     tb.track_inbound()
+    progress.mark("configured")
 
     # ENUMERATION
     async def read32(bus, device, function, register):
@@ -59,10 +103,12 @@ async def smoke(dut):
     expected = sorted(describe_peer(peer), key=order)
     assert found == expected, f"\nECAM:  {found}\npeer:  {expected}"
     tb.setup_endpoints()
+    progress.mark("enumerated")
 
     # MMIO
     await write_and_check(tb, MEM_WINDOW + 0x100, pattern(3, 64))
     await read_and_check(tb, MEM_WINDOW + 0x100, 64)
+    progress.mark("MMIO checked")
 
     # DMA AND MSI
     data = fill(5, 128)
@@ -74,6 +120,8 @@ async def smoke(dut):
     msi = [write for write in tb.host.writes if write.address & ~0xFFF == MSI_ADDRESS]
     assert len(msi) == 1, f"{len(msi)} MSI writes at the host"
     assert tb.host.read_byte(MSI_ADDRESS) == 0x41
+    progress.mark("DMA and MSI checked")
 
     await ClockCycles(dut.clk, 100)
     tb.check()
+    progress.mark("done")

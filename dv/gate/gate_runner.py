@@ -4,6 +4,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
@@ -112,11 +113,15 @@ def main():
     # RUN
     from cocotb_tools.runner import get_results, get_runner
     runner = get_runner("icarus")
+    start = time.monotonic()
     runner.build(sources=sources, hdl_toplevel=toplevel, build_dir=build_dir, timescale=("1ps", "1ps"),
                  build_args=["-Wno-timescale"], always=True)
+    print(f"gate: {toplevel} compiled in {time.monotonic() - start:.0f} s", flush=True)
+    start = time.monotonic()
     results = runner.test(hdl_toplevel=toplevel, test_module=module, build_dir=build_dir,
                           test_dir=build_dir, testcase=args.testcase,
                           extra_env={"LRC_GATE_PORTS": str(ports_file)})
+    print(f"gate: {toplevel} simulated in {time.monotonic() - start:.0f} s", flush=True)
     total, failed = get_results(results)
     if total == 0 or failed:
         sys.exit(f"gate: FAILED, {failed} of {total} tests failed on {toplevel}")
