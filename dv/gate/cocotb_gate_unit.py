@@ -1,5 +1,6 @@
 import json
 import os
+import time
 from pathlib import Path
 
 import cocotb
@@ -8,20 +9,43 @@ from cocotb.triggers import ClockCycles, Timer
 
 CLOCK_PS = 1876
 
-# Payload outputs fed by registers without reset. Each has its own valid
-# output, which is checked.
-PAYLOAD_OUTPUTS = {
-    "lrc_order": {"write_request", "read_request", "cpl_release"},
+# FIELD POSITIONS
+AXI_AX_BITS = 97
+AXI_W_BITS = 577
+AXI_W = range(AXI_AX_BITS + 4, AXI_AX_BITS + 4 + AXI_W_BITS)  # w of axi_req_t
+LOG_HDR = range(0, 128)                                       # log_hdr of err_report_t
+LINE = range(0, 9)                                            # line of line_read_t
+LINE_DATA = range(8, 520)                                     # data of line_data_t
+
+# Payload bits fed by registers without reset, each next to a valid of its
+# own, which is checked. None stands for the whole output.
+PAYLOAD_BITS = {
+    "lrc_axi_in": {"m_axi_req": AXI_W, "posted_ring_read": LINE, "dma_cpl": None,
+                   "read_buffer_data": LINE_DATA, "err": LOG_HDR},
+    "lrc_dl_tx": {"link_tx": None},
+    "lrc_tx_tl": {"tlp": None, "np_sent_tag": None, "np_cancel_tag": None},
+    "lrc_order": {"write_request": None, "read_request": None, "cpl_release": None},
 }
 
 
-def unknown_bits(signal):
-    return sum(bit in "xzXZ" for bit in str(signal.value))
+def unknown_positions(signal):
+    """Unknown bits of one output, bit 0 being the LSB."""
+    return [index for index, bit in enumerate(reversed(str(signal.value))) if bit in "xzXZ"]
+
+
+def as_ranges(positions):
+    ranges = []
+    for index in positions:
+        if ranges and ranges[-1][0] == index - 1:
+            ranges[-1][0] = index
+        else:
+            ranges.append([index, index])
+    return ", ".join(f"[{high}:{low}]" if high != low else f"[{low}]" for high, low in ranges)
 
 
 def unknown_outputs(dut, ports):
-    counts = {name: unknown_bits(getattr(dut, name)) for name in ports["output"]}
-    return {name: count for name, count in counts.items() if count}
+    positions = {name: unknown_positions(getattr(dut, name)) for name in ports["output"]}
+    return {name: bits for name, bits in positions.items() if bits}
 
 
 @cocotb.test()
@@ -37,19 +61,26 @@ async def reset_known(dut):
     dut.rst_n.value = 1
     dut.clk.value = 0
     await Timer(CLOCK_PS, "ps")
-    before = sum(unknown_outputs(dut, ports).values())
+    before = sum(len(bits) for bits in unknown_outputs(dut, ports).values())
     dut._log.info(f"{before} of {total} output bits unknown before reset")
     assert before, "every output known before reset, so the start was not unknown"
 
+    start = time.monotonic()
     dut.rst_n.value = 0
     cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
     await ClockCycles(dut.clk, 16)
     dut.rst_n.value = 1
     await ClockCycles(dut.clk, 4)
+    dut._log.info(f"20 cycles in {time.monotonic() - start:.1f} s")
+
     unknown = unknown_outputs(dut, ports)
-    dut._log.info(f"{total - sum(unknown.values())} of {total} output bits known after reset")
-    payload = PAYLOAD_OUTPUTS.get(dut._name, set())
-    if unknown.keys() & payload:
-        dut._log.info(f"payload outputs without reset: { {n: unknown[n] for n in unknown.keys() & payload} }")
-    unknown = {name: count for name, count in unknown.items() if name not in payload}
-    assert not unknown, f"unknown output bits after reset: {unknown}"
+    dut._log.info(f"{total - sum(len(bits) for bits in unknown.values())} of {total} output bits known after reset")
+    payload = PAYLOAD_BITS.get(dut._name, {})
+    failed = {}
+    for name, bits in unknown.items():
+        dut._log.info(f"unknown after reset: {name}{as_ranges(bits)}")
+        fields = payload.get(name, range(0))
+        outside = [] if fields is None else [index for index in bits if index not in fields]
+        if outside:
+            failed[name] = as_ranges(outside)
+    assert not failed, f"unknown output bits after reset outside the payload fields: {failed}"
