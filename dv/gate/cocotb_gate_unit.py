@@ -16,12 +16,16 @@ AXI_W = range(AXI_AX_BITS + 4, AXI_AX_BITS + 4 + AXI_W_BITS)  # w of axi_req_t
 LOG_HDR = range(0, 128)                                       # log_hdr of err_report_t
 LINE = range(0, 9)                                            # line of line_read_t
 LINE_DATA = range(8, 520)                                     # data of line_data_t
+CFG_ACCESS = range(0, 46)                                     # all but valid and write of cfg_access_t
 
 # Payload bits fed by registers without reset, each next to a valid of its
 # own, which is checked. None stands for the whole output.
 PAYLOAD_BITS = {
     "lrc_axi_in": {"m_axi_req": AXI_W, "posted_ring_read": LINE, "dma_cpl": None,
                    "read_buffer_data": LINE_DATA, "err": LOG_HDR},
+    "lrc_axi_out": {"p_tlp": None, "np_tlp": None, "cfg_request": CFG_ACCESS, "rd_take_np": None,
+                    "rd_take_info": None, "wr_take_info": None, "read_ticket": None, "write_ticket_id": None,
+                    "write_ticket_time": None, "write_ticket_beats": None, "write_done": None},
     "lrc_dl_tx": {"link_tx": None},
     "lrc_tx_tl": {"tlp": None, "np_sent_tag": None, "np_cancel_tag": None},
     "lrc_order": {"write_request": None, "read_request": None, "cpl_release": None},
