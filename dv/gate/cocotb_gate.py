@@ -3,10 +3,13 @@ import time
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
+import env.axi
 from cocotb_top_dma import fill, settle
 from cocotb_top_mmio import pattern, read_and_check, write_and_check
 from env.pcie_adapter import describe_peer, enumerate_ecam, peer_tree
 from tb import BAR2_SIZE, BAR_SIZE, CLOCK_PS, HOST_BUFFER, MEM_WINDOW, MSI_ADDRESS, Testbench
+
+LANES = 64
 
 # Outputs that must be known from the first cycle after reset
 CONTROL_OUTPUTS = [
@@ -30,6 +33,70 @@ def unknown_bits(dut, names):
 
 def unknown_controls(dut):
     return sorted(unknown_bits(dut, CONTROL_OUTPUTS))
+
+
+class UnusedLanes:
+    """Passes unknown RDATA and WDATA bytes in lanes that the transfer does not use.
+
+    AXI leaves those bytes undefined, and data registers without reset keep
+    them unknown on the netlist. An unknown byte in a used lane, or in any lane
+    of a read longer than one beat, is an error.
+    """
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.read_lanes = None
+        self.passed = {"RDATA": 0, "WDATA": 0}
+
+        # Reads run one at a time in this test, so each beat belongs to the current one
+        cpu_read = tb.cpu.read
+
+        async def read(address, length, axi_id=0, size=None):
+            offset = address % LANES
+            self.read_lanes = set(range(offset, offset + length)) if offset + length <= LANES else set(range(LANES))
+            try:
+                return await cpu_read(address, length, axi_id, size)
+            finally:
+                self.read_lanes = None
+
+        tb.cpu.read = read
+
+        channel = tb.cpu.master.read_if.r_channel
+        receive = channel.recv
+
+        async def receive_known():
+            beat = await receive()
+            beat.rdata = self.known(beat.rdata, self.read_lanes, "RDATA")
+            return beat
+
+        channel.recv = receive_known
+
+        # The monitors sample through env.axi._int
+        sample = env.axi._int
+        dut = tb.dut
+
+        def sample_known(handle):
+            if handle._name == "s_axi_rdata":
+                return self.known(handle.value, self.read_lanes, "RDATA")
+            if handle._name == "m_axi_wdata":
+                strobe = int(dut.m_axi_wstrb.value)
+                return self.known(handle.value, {lane for lane in range(LANES) if strobe >> lane & 1}, "WDATA")
+            return sample(handle)
+
+        env.axi._int = sample_known
+
+    def known(self, value, lanes, bus):
+        text = str(value)
+        width = len(text)
+        unknown = {lane for lane in range(width // 8)
+                   if any(bit not in "01" for bit in text[width - 8 * lane - 8:width - 8 * lane])}
+        if not unknown:
+            return int(text, 2)
+        used = unknown & (lanes or set())
+        assert lanes is not None and not used, \
+            f"{bus} unknown in used lanes {sorted(used or unknown)} at cycle {self.tb.cycle}"
+        self.passed[bus] += 1
+        return int("".join(bit if bit in "01" else "0" for bit in text), 2)
 
 
 class Progress:
@@ -72,6 +139,7 @@ async def smoke(dut):
     """Enumeration, one MMIO write and read, one DMA write and one MSI."""
     tb = Testbench(dut)
     progress = Progress(tb)
+    lanes = UnusedLanes(tb)
     await tb.start()
     unknown = unknown_controls(dut)
     assert not unknown, f"unknown after reset: {unknown}"
@@ -125,3 +193,4 @@ async def smoke(dut):
     await ClockCycles(dut.clk, 100)
     tb.check()
     progress.mark("done")
+    dut._log.info(f"beats with unknown bytes in unused lanes: {lanes.passed}")
