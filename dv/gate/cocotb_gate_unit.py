@@ -12,11 +12,14 @@ CLOCK_PS = 1876
 # FIELD POSITIONS
 AXI_AX_BITS = 97
 AXI_W_BITS = 577
+AXI_R_BITS = 523
 AXI_W = range(AXI_AX_BITS + 4, AXI_AX_BITS + 4 + AXI_W_BITS)  # w of axi_req_t
+AXI_R = range(0, AXI_R_BITS)                                  # r of axi_resp_t
 LOG_HDR = range(0, 128)                                       # log_hdr of err_report_t
 LINE = range(0, 9)                                            # line of line_read_t
 LINE_DATA = range(8, 520)                                     # data of line_data_t
 CFG_ACCESS = range(0, 46)                                     # all but valid and write of cfg_access_t
+ERR_MESSAGE = range(0, 18)                                    # severity and source_id of err_message_t
 
 # Payload bits fed by registers without reset, each next to a valid of its
 # own, which is checked. None stands for the whole output.
@@ -27,6 +30,10 @@ PAYLOAD_BITS = {
                     "rd_take_info": None, "wr_take_info": None, "read_ticket": None, "write_ticket_id": None,
                     "write_ticket_time": None, "write_ticket_beats": None, "write_done": None},
     "lrc_dl_tx": {"link_tx": None},
+    "lrc_rx_tl": {"posted_ring_data": LINE_DATA, "cpl_ring_data": LINE_DATA, "cpl_request": None,
+                  "err_message": ERR_MESSAGE, "posted_head": None, "np_head": None, "np_head_stamp": None,
+                  "cpl_head": None, "cpl_head_stamp": None},
+    "lrc_tag_tracker": {"s_axi_resp": AXI_R, "cpl_ring_read": LINE},
     "lrc_tx_tl": {"tlp": None, "np_sent_tag": None, "np_cancel_tag": None},
     "lrc_order": {"write_request": None, "read_request": None, "cpl_release": None},
 }
