@@ -6,7 +6,9 @@ in it and got only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
 plan found DR-15 to DR-19. Cases found later by top-level tests and the
 review of the pipelined latency budget are DR-20 to DR-31, and the review of
-the second timing round, read before its stages were built, is DR-32 to DR-37. The table keeps each fault, its severity, the fix
+the second timing round, read before its stages were built, is DR-32 to DR-37.
+The reading of the boundary and pick changes that followed, and the cases
+that their tests found, are DR-38 to DR-44. The table keeps each fault, its severity, the fix
 now in the specification, and the test or run that covers it. A row whose
 covering test does not exist yet says so.
 
@@ -357,3 +359,68 @@ covering test does not exist yet says so.
        for two cycles and ignores the quarantine limit for two cycles after a
        drain.
      - top level ``test_top_contain.py`` (all seven triggers)
+   * - DR-38
+     - ARREADY from a register cannot see the length of an AR that has just
+       arrived, so an AR offered less than 256 cycles after the previous AR
+       handshake waits one cycle for the pacing. From ARVALID, such a read
+       takes 13 cycles to its MRd with no contention.
+     - medium
+     - Not fixed. The AR path budget counts from the handshake, and the
+       case is listed as KI-55.
+     - ``test_ar_pacing`` (``dv/unit/outbound``)
+   * - DR-39
+     - With the arrivals registered in ``lrc_order``, a completion released
+       in the cycle after its commit takes its stamp through the requester ID
+       table in that same cycle, and a posted head popped before its arrival
+       is counted would let a completion pass it.
+     - medium
+     - The completion stamp is bypassed inside ``lrc_order`` (``cpl_head_late``)
+       and compared with the arrived count of the same cycle. An assertion
+       checks that a posted head is never popped before it is counted.
+     - order proof; ``test_completion_behind_write_of_same_beat``
+       (``dv/unit/receive``); ``latency_cpl_to_r``
+   * - DR-40
+     - A ready read picked while the planner is busy freezes the pick and its
+       runner-up, so an older read that turns ready meanwhile, or one that
+       waits behind a short read of its own ID, is passed by a younger one.
+       A storm answered its worst read 3,063 cycles after its AR at a timeout
+       of 3,000.
+     - high
+     - The pick and runner-up stay the two oldest ready reads while the offer
+       waits, and same-ID chains queue behind their head. A read eligible for
+       three cycles is never passed.
+     - ``cocotb_outbound_pick`` (``dv/unit/outbound``), worst 2,998
+   * - DR-41
+     - The answer bound relies on R running one beat per cycle, but a data
+       answer whose completion ring lines are not aligned to the AXI beat runs
+       at half rate, and a younger read whose data is ready holds R ahead of
+       an older read that times out later.
+     - high
+     - Not fixed (KI-46, KI-54).
+     - ``timeout_storm_s61`` to ``s64`` (``dv/top/test_top_timeout.py``),
+       ``r_rate_after_unaligned_completion`` (``dv/top/test_top_perf.py``),
+       expected failures
+   * - DR-42
+     - A memory read tag take and a park tag take land in the same cycle, and
+       the tag table records one take per cycle, so the read's record is lost
+       and its completion never matches.
+     - high
+     - A read piece waits in a cycle in which the park takes a tag, and an
+       assertion covers every read take.
+     - ``test_deadline_reports_together`` (``dv/unit/outbound``)
+   * - DR-43
+     - A drain that arrives while only the tail chunk of a TLP is pending in
+       the frame stage of ``lrc_dl_tx`` drops the tail, although the TLP's
+       index entry and sequence number are already written.
+     - medium
+     - The tail is appended during the drain, and a TLP cut before its last
+       beat is taken back out of the replay ring.
+     - ``test_drain_cut_without_link_reset`` (``dv/unit/dl_tx``); replay proof
+   * - DR-44
+     - Registering the APB request adds a wait state to bridge register
+       accesses, and the register notes gave three wait states for
+       configuration space accesses where the unit contracts give four.
+     - low
+     - Bridge registers answer with two wait states, configuration space and
+       containment registers with four, as the register notes now state.
+     - ``dv/unit/ctrl`` wait state test
