@@ -34,10 +34,12 @@ APB timing
 ----------
 
 - PREADY stays low while the block is in reset.
-- A bridge register access completes with one wait state. A configuration
-  space access, and an access to the containment registers, completes with
-  three wait states, one more while an ECAM access holds the configuration
-  port.
+- A bridge register access, and an access that gives PSLVERR, completes
+  with two wait states. The request is registered in the first cycle of the
+  access phase and decoded in the second.
+- A configuration space access, and an access to the containment registers,
+  completes with four wait states. ECAM traffic does not lengthen it,
+  because ``lrc_cfg`` takes the APB access first.
 - PSLVERR is asserted on an access between 0x1000 and 0xFFFF that hits no
   register below. A write with PSLVERR changes nothing. Addresses inside the
   4 KB configuration space never give PSLVERR, and unimplemented locations

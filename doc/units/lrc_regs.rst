@@ -10,21 +10,31 @@ unit reads. The offsets and fields are in the register map and in
 APB sequence
 ------------
 
-The unit handles one transfer at a time in four states:
+The unit handles one transfer at a time in five states:
 
 =========== ===============================================================
 State       Action
 =========== ===============================================================
-IDLE        waits for an access phase (PSEL and PENABLE)
+IDLE        waits for an access phase (PSEL and PENABLE) and registers the
+            request
+DECODE      reads or writes a bridge register from the registered request
 CFG_SEND    presents the access to lrc_cfg until it is taken
 CFG_WAIT    waits for the answer of lrc_cfg
 RESPOND     PREADY high for one cycle with PRDATA and PSLVERR
 =========== ===============================================================
 
-- A bridge register is read or written in the first cycle of the access
-  phase and the transfer ends in the next cycle, one wait state.
-- A configuration space access and the four containment registers go through
-  CFG_SEND and CFG_WAIT. With no ECAM traffic this is three wait states.
+- Every access phase loads PADDR, PWRITE, PWDATA and PSTRB into a request
+  register. A bridge register access goes to DECODE, where the address
+  decode, the read mux and the byte strobe merge run from that register, and
+  the write takes effect at the end of DECODE. The transfer ends in the next
+  cycle, two wait states.
+- The APB inputs arrive half a cycle late, so no bridge register is written
+  straight from them. With the wires of a placed unit, the decode and merge
+  take longer than the half cycle that is left.
+- A configuration space access and the four containment registers go from
+  IDLE to CFG_SEND, with ``cfg_request`` loaded from the inputs in the first
+  cycle of the access phase. ``lrc_cfg`` takes it at once and answers two
+  cycles later, so the transfer has four wait states.
 - PREADY comes from the state register, so it is low while ``rst_n`` is
   asserted.
 - PSLVERR is given for addresses from 0x1000 upward that hold no register and
@@ -87,6 +97,8 @@ Assertions
 - APB address, direction and write data are stable through the access
   phase, and PENABLE rises only after a setup phase.
 - PREADY is high only in an access phase, and never in reset.
+- DECODE is entered only from an access phase, and the access phase is
+  still on while the unit is in DECODE.
 - At most one configuration access is outstanding, and it is stable until
   taken.
 
@@ -98,4 +110,7 @@ The unit testbench reads every offset, mask and reset value from
 with the design fails the test. Every bridge register is checked for its
 reset value and for random byte-strobed writes against a shadow model, and
 the settings outputs are compared with the shadow afterwards. Unmapped
-addresses are checked for PSLVERR and for having no effect.
+addresses are checked for PSLVERR and for having no effect. The wait states
+of bridge, PSLVERR, configuration and containment accesses are checked
+against the register map, back to back and with ECAM accesses started up to
+four cycles either side of the APB setup phase.

@@ -68,40 +68,68 @@ module lrc_regs
   localparam logic [2:0] WIN_TARGET_LO = 3'd5;
   localparam logic [2:0] WIN_TARGET_HI = 3'd6;
 
-  typedef enum logic [1:0] {
-    APB_IDLE     = 2'd0,
-    APB_CFG_SEND = 2'd1,
-    APB_CFG_WAIT = 2'd2,
-    APB_RESPOND  = 2'd3
+  typedef enum logic [2:0] {
+    APB_IDLE     = 3'd0,
+    APB_CFG_SEND = 3'd1,
+    APB_CFG_WAIT = 3'd2,
+    APB_DECODE   = 3'd3,
+    APB_RESPOND  = 3'd4
   } apb_state_e;
 
-  // APB DECODE
-  logic       [15:0] offset;
-  logic              address_in_range;
+  // APB REQUEST
+  logic       [15:0] access_offset;
+  logic              access_in_range;
   logic              access_phase;
   logic              in_cfg;
   logic              in_contain;
-  logic              is_ecc_status;
-  logic              is_ecc_inject;
-  logic              is_window;
-  logic       [ 2:0] ram_index;
-  logic       [ 2:0] window_index;
-  logic       [ 2:0] window_slot;
-  logic              hit;
-  logic       [31:0] strobe_mask;
-  logic              bridge_write;
-  logic       [31:0] read_value;
-  logic       [31:0] write_data;
+  logic       [15:0] offset;
+  logic              address_in_range;
+  logic              request_write;
+  logic       [31:0] request_wdata;
+  logic       [ 3:0] request_strobe;
 
   apb_state_e        state;
 
-  assign offset = {apb_req.paddr[ADDRESS_BITS-1:2], 2'b00};
-  assign address_in_range = $bits(
+  assign access_offset = {apb_req.paddr[ADDRESS_BITS-1:2], 2'b00};
+  assign access_in_range = $bits(
       apb_req.paddr
   ) <= ADDRESS_BITS || (apb_req.paddr >> ADDRESS_BITS) == 0;
   assign access_phase = state == APB_IDLE && apb_req.psel && apb_req.penable;
-  assign in_cfg = address_in_range && offset < CFG_LIMIT;
-  assign in_contain = address_in_range && offset >= OFS_CONTAIN_FIRST && offset <= OFS_CONTAIN_LAST;
+  assign in_cfg = access_in_range && access_offset < CFG_LIMIT;
+  assign in_contain = access_in_range && access_offset >= OFS_CONTAIN_FIRST &&
+      access_offset <= OFS_CONTAIN_LAST;
+
+  // Bridge registers are decoded and written from this copy one cycle after
+  // the access phase starts, because the inputs arrive half a cycle late.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset           <= '0;
+      address_in_range <= 1'b0;
+      request_write    <= 1'b0;
+      request_wdata    <= '0;
+      request_strobe   <= '0;
+    end else if (access_phase) begin
+      offset           <= access_offset;
+      address_in_range <= access_in_range;
+      request_write    <= apb_req.pwrite;
+      request_wdata    <= apb_req.pwdata;
+      request_strobe   <= apb_req.pstrb;
+    end
+  end
+
+  // APB DECODE
+  logic        is_ecc_status;
+  logic        is_ecc_inject;
+  logic        is_window;
+  logic [ 2:0] ram_index;
+  logic [ 2:0] window_index;
+  logic [ 2:0] window_slot;
+  logic        hit;
+  logic [31:0] strobe_mask;
+  logic        bridge_write;
+  logic [31:0] read_value;
+  logic [31:0] write_data;
+
   assign ram_index = offset[4:2];
   assign is_ecc_status = offset[15:5] == OFS_ECC_STATUS[15:5] && ram_index < 3'(NUM_RAMS);
   assign is_ecc_inject = offset[15:5] == OFS_ECC_INJECT[15:5] && ram_index < 3'(NUM_RAMS);
@@ -109,7 +137,7 @@ module lrc_regs
   assign window_slot = offset[4:2];
   assign is_window = offset[15:8] == OFS_WINDOW[15:8] && window_slot != 3'd7;
   assign strobe_mask = {
-    {8{apb_req.pstrb[3]}}, {8{apb_req.pstrb[2]}}, {8{apb_req.pstrb[1]}}, {8{apb_req.pstrb[0]}}
+    {8{request_strobe[3]}}, {8{request_strobe[2]}}, {8{request_strobe[1]}}, {8{request_strobe[0]}}
   };
 
   always_comb begin
@@ -123,8 +151,8 @@ module lrc_regs
     hit = hit && address_in_range;
   end
 
-  assign bridge_write = access_phase && apb_req.pwrite && hit && !in_cfg && !in_contain;
-  assign write_data   = (read_value & ~strobe_mask) | (apb_req.pwdata & strobe_mask);
+  assign bridge_write = state == APB_DECODE && request_write && hit;
+  assign write_data   = (read_value & ~strobe_mask) | (request_wdata & strobe_mask);
 
   function automatic logic writes(input logic [15:0] register_offset);
     return bridge_write && offset == register_offset;
@@ -219,14 +247,14 @@ module lrc_regs
         logic status_write;
         logic inject_write;
         status_write = bridge_write && is_ecc_status && ram_index == 3'(ram);
-        inject_write = bridge_write && is_ecc_inject && ram_index == 3'(ram) && apb_req.pstrb[0];
-        if (status_write && |(apb_req.pwdata[15:0] & strobe_mask[15:0])) corrected_count[ram] <= '0;
+        inject_write = bridge_write && is_ecc_inject && ram_index == 3'(ram) && request_strobe[0];
+        if (status_write && |(request_wdata[15:0] & strobe_mask[15:0])) corrected_count[ram] <= '0;
         else if (ecc[ram].corrected && corrected_count[ram] != 16'hFFFF)
           corrected_count[ram] <= corrected_count[ram] + 16'd1;
         if (ecc[ram].uncorrectable) uncorrectable[ram] <= 1'b1;
-        else if (status_write && apb_req.pstrb[2] && apb_req.pwdata[16]) uncorrectable[ram] <= 1'b0;
-        inject[ram].single_bit <= inject_write && apb_req.pwdata[0];
-        inject[ram].double_bit <= inject_write && apb_req.pwdata[1];
+        else if (status_write && request_strobe[2] && request_wdata[16]) uncorrectable[ram] <= 1'b0;
+        inject[ram].single_bit <= inject_write && request_wdata[0];
+        inject[ram].double_bit <= inject_write && request_wdata[1];
       end
       ecc_report <= '0;
       ecc_report.set[ERR_CORRECTED_INT]       <= |{ecc[5].corrected, ecc[4].corrected,
@@ -282,7 +310,7 @@ module lrc_regs
   logic        slave_error;
   logic [ 9:0] cfg_index;
 
-  assign cfg_index = in_cfg ? offset[11:2] : VSEC_CONTAIN_STATUS_DW + 10'(offset[3:2]);
+  assign cfg_index = in_cfg ? access_offset[11:2] : VSEC_CONTAIN_STATUS_DW + 10'(access_offset[3:2]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,11 +330,14 @@ module lrc_regs
               cfg_request.wdata       <= apb_req.pwdata;
               state                   <= APB_CFG_SEND;
             end else begin
-              read_data   <= apb_req.pwrite ? 32'h0 : read_value;
-              slave_error <= !hit;
-              state       <= APB_RESPOND;
+              state <= APB_DECODE;
             end
           end
+        end
+        APB_DECODE: begin
+          read_data   <= request_write ? 32'h0 : read_value;
+          slave_error <= !hit;
+          state       <= APB_RESPOND;
         end
         APB_CFG_SEND: begin
           if (cfg_ready) begin
@@ -394,6 +425,11 @@ module lrc_regs
   a_pready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       apb_resp.pready |-> apb_req.psel && apb_req.penable);
+  a_decode_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      state == APB_DECODE |-> apb_req.psel && apb_req.penable && $past(
+      access_phase
+  ));
   a_one_cfg_request :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cfg_request.valid |-> state == APB_CFG_SEND);

@@ -485,6 +485,48 @@ async def test_ecam_apb_serialization(dut):
 
 
 @cocotb.test()
+async def test_apb_wait_states(dut):
+    """Wait states of each kind of APB access, alone and next to ECAM accesses."""
+    tb = CtrlBench(dut)
+    await tb.reset()
+    regs = tb.regs
+    bridge, config = 2, 4
+    cases = [
+        ("bridge read", regs.CRS_RETRY, False, bridge),
+        ("bridge write", regs.CRS_RETRY, True, bridge),
+        ("window write", regs.WIN_BASE_LO(3), True, bridge),
+        ("PSLVERR read", 0x1030, False, bridge),
+        ("PSLVERR write", 0x1030, True, bridge),
+        ("configuration read", regs.CFG_BUS, False, config),
+        ("configuration write", regs.CFG_BUS, True, config),
+        ("containment read", regs.STORM_THRESHOLD, False, config),
+    ]
+    for name, address, write, expected in cases:
+        _, _, waits = await tb.apb(address, write, 0x00000005)
+        assert waits == expected, f"{name} at {address:#06x}: {waits} wait states, expected {expected}"
+
+    # back-to-back transfers, the next setup phase in the cycle after PREADY
+    for address in (regs.REPLAY_TIMER, regs.CFG_BUS, regs.ACKNAK_LATENCY):
+        _, _, waits = await tb.apb(address, align=False)
+        assert waits == (config if address == regs.CFG_BUS else bridge), f"{address:#06x}: {waits}"
+
+    # ECAM accesses from four cycles before to four after the setup phase
+    for lead in range(-4, 5):
+        await tb.cycles(4)
+        if lead >= 0:
+            ecam = cocotb.start_soon(tb.ecam(regs.CFG_BUS // 4, align=False))
+            await tb.cycles(lead)
+            _, _, waits = await tb.apb(regs.CFG_BUS, align=False)
+        else:
+            apb = cocotb.start_soon(tb.apb(regs.CFG_BUS, align=False))
+            await tb.cycles(-lead)
+            ecam = cocotb.start_soon(tb.ecam(regs.CFG_BUS // 4, align=False))
+            _, _, waits = await apb
+        await ecam
+        assert waits == config, f"ECAM {lead} cycles ahead: {waits} wait states"
+
+
+@cocotb.test()
 async def test_intx_virtual_wires(dut):
     """Assert and Deassert messages drive intx, Interrupt Disable masks, link down clears."""
     tb = CtrlBench(dut)
