@@ -108,6 +108,11 @@ utilization of 40 %.
      - from utilization
      - 40 %
      - about 5,800
+   * - ``lrc_dl_rx_check`` (block)
+     - 1,356
+     - 38.34 × 38.34
+     - fixed
+     - about 1,560
 
 - Placement density is 0.50 for every unit. The pin-sized dies leave the
   small units at 10 to 15 % utilization, so their cells sit in the middle of
@@ -157,9 +162,21 @@ no type parameter (which a black box cannot take) are listed:
    * - ``lrc_dl_rx``
      - ``lrc_dl_rx_frame``, ``lrc_dl_rx_check``
 
-This scheme has not been run. The block sizes are not known yet, the blocks
-have no die entries of their own (they have wide ports too, so most of them
-will need one), and the block pins are not placed to face the unit's logic.
+This scheme has not been run to the end. ``LRC_PNR_DRY_RUN=1`` runs none of
+the flow's tools. For each unit it prints the floorplan settings of every
+block and of the unit and the flow steps that each of them would make, and it
+fails unless the unit's config reads exactly the LEF and the per-corner
+timing models that the block runs write, and takes every block as a black box
+in synthesis. The unit's own synthesis step needs the abstracts, so the dry
+run lists it as waiting for them.
+
+The smallest block is ``lrc_dl_rx_check`` in ``lrc_dl_rx``, with 1,356 port
+bits and about 2,100 generic cells before technology mapping (``lrc_dl_rx_frame``
+has 1,902 port bits and about 9,500). It has a die of its own, sized for its
+pins like the small units (38.34 × 38.34 µm, about 1,560 pin positions).
+``LRC_PNR_ONLY=lrc_dl_rx LRC_PNR_DRY_RUN=1 make pnr`` passes on this version.
+Other blocks have no die entry yet and take a core at 40 % utilization, and
+no block's pins are placed to face the unit's logic.
 ``lrc_axi_out_read``, the largest part of ``lrc_axi_out``, takes a type
 parameter and stays in the unit's own logic.
 
@@ -184,6 +201,9 @@ Running
      - A limit of four hours per unit (three hours by default).
    * - ``LRC_PNR_CORES=8 make pnr``
      - Eight cores per run.
+   * - ``LRC_PNR_ONLY=lrc_dl_rx LRC_PNR_DRY_RUN=1 make pnr``
+     - No layout. Prints the settings and flow steps of the unit and its
+       blocks and checks the abstract files between them.
 
 Work folders are ``build/pnr/<unit>``, with ``pnr.log`` and ``result.txt``.
 A run that stops or reaches its time limit is ``FAILED``, and so is a run

@@ -158,6 +158,108 @@ negative() {
   awk -v value="$1" 'BEGIN { exit !(value < 0) }'
 }
 
+# DRY RUN
+# LRC_PNR_DRY_RUN=1 runs no tool of the flow. For each named unit it prints
+# the floorplan settings and the flow steps of its blocks and of the unit, and
+# fails unless the unit's config reads exactly the abstracts that the block
+# runs write.
+setting() {
+  local design=$1 home=$2 blocks=$3 name=$4
+  orfs "$design" "$home" "$blocks" -s "print-$name" | sed -n "s/^$name: *//p"
+}
+
+steps() {
+  local design=$1 home=$2 blocks=$3 stage
+  local printed targets
+  for stage in synth do-floorplan do-place do-cts do-route do-finish; do
+    # A unit's synthesis depends on the abstracts of its blocks, which a dry
+    # run does not make, so make stops there and names the first one
+    if ! printed=$(orfs "$design" "$home" "$blocks" -n -s "$stage" 2>&1); then
+      if [ -n "$blocks" ] && grep -q "No rule to make target .*/blocks/.*\.lef'" <<<"$printed"; then
+        echo "  $stage: waits for the block abstracts"
+        continue
+      fi
+      echo "$printed" >&2
+      echo "  $stage: the flow stopped" >&2
+      return 1
+    fi
+    targets=$(sed -n "s/.*\\\$@' -- //p" <<<"$printed" | tr '\n' ' ')
+    if [ -z "$targets" ]; then
+      echo "  $stage: the flow printed no step" >&2
+      return 1
+    fi
+    echo "  $stage: $targets"
+  done
+}
+
+floorplan() {
+  local design=$1 home=$2 blocks=$3 name
+  for name in DIE_AREA CORE_AREA CORE_UTILIZATION PLACE_DENSITY; do
+    echo "  $name: $(setting "$design" "$home" "$blocks" "$name")"
+  done
+}
+
+dry_run() {
+  local design=$1
+  local dir="$work/dry/$design"
+  local blocks block home results corners corner file list status=0
+  blocks=$(blocks_of "$design")
+  echo "pnr: $design, blocks: ${blocks:-none}"
+  for block in $blocks; do
+    home="$dir/blocks/$block"
+    echo "pnr: block $block"
+    floorplan "$block" "$home" ""
+    steps "$block" "$home" "" || status=1
+    if ! orfs "$block" "$home" "" -n -s do-generate_abstract |
+      grep -o '[^ ]*openroad .*generate_abstract.tcl' | sed 's/^/  do-generate_abstract: /' | grep .; then
+      echo "  do-generate_abstract: the flow printed no step" >&2
+      status=1
+    fi
+
+    # abstracts written by the block run, read by the unit run
+    results=$(setting "$block" "$home" "" RESULTS_DIR)
+    file="$results/$block.lef"
+    list=$(setting "$design" "$dir" "$blocks" ADDITIONAL_LEFS)
+    if grep -qxF "$file" <(tr ' ' '\n' <<<"$list"); then
+      echo "  abstract $file: read as a LEF"
+    else
+      echo "  abstract $file: not in the unit's ADDITIONAL_LEFS" >&2
+      status=1
+    fi
+    corners=$(setting "$block" "$home" "" CORNERS)
+    if [ -z "$corners" ]; then
+      echo "  $block has no corners to write a timing model for" >&2
+      status=1
+    fi
+    for corner in $corners; do
+      file="$results/${block}_$corner.lib"
+      list=$(setting "$design" "$dir" "$blocks" "${corner}_LIB_FILES")
+      if grep -qxF "$file" <(tr ' ' '\n' <<<"$list"); then
+        echo "  abstract $file: read at $corner"
+      else
+        echo "  abstract $file: not in the unit's ${corner}_LIB_FILES" >&2
+        status=1
+      fi
+    done
+    if ! grep -qxF "$block" <(setting "$design" "$dir" "$blocks" SYNTH_BLACKBOXES | tr ' ' '\n'); then
+      echo "  $block is not a black box in the unit's synthesis" >&2
+      status=1
+    fi
+  done
+  echo "pnr: unit $design"
+  floorplan "$design" "$dir" "$blocks"
+  steps "$design" "$dir" "$blocks" || status=1
+  return $status
+}
+
+if [ "${LRC_PNR_DRY_RUN:-0}" = 1 ]; then
+  status=0
+  for design in ${LRC_PNR_ONLY:-${units[*]}}; do
+    dry_run "$design" || status=1
+  done
+  exit $status
+fi
+
 # UNITS
 export -f orfs sources_of flow_steps base
 export root work all_sources cores

@@ -12,6 +12,9 @@ export CORE_AREA          = 1.08 1.08 98.28 98.28
 else ifneq ($(filter lrc_cfg,$(LRC_UNIT)),)
 export DIE_AREA           = 0 0 70.2 70.2
 export CORE_AREA          = 1.08 1.08 69.12 69.12
+else ifneq ($(filter lrc_dl_rx_check,$(LRC_UNIT)),)
+export DIE_AREA           = 0 0 38.34 38.34
+export CORE_AREA          = 1.08 1.08 37.26 37.26
 else
 export CORE_UTILIZATION   = 40
 endif
