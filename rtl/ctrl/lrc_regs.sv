@@ -127,6 +127,7 @@ module lrc_regs
   logic        hit;
   logic [31:0] strobe_mask;
   logic        bridge_write;
+  logic [31:0] stored_value;
   logic [31:0] read_value;
   logic [31:0] write_data;
 
@@ -152,7 +153,7 @@ module lrc_regs
   end
 
   assign bridge_write = state == APB_DECODE && request_write && hit;
-  assign write_data   = (read_value & ~strobe_mask) | (request_wdata & strobe_mask);
+  assign write_data   = (stored_value & ~strobe_mask) | (request_wdata & strobe_mask);
 
   function automatic logic writes(input logic [15:0] register_offset);
     return bridge_write && offset == register_offset;
@@ -269,39 +270,43 @@ module lrc_regs
   // READ MUX
 
   always_comb begin
-    read_value = '0;
+    stored_value = '0;
     case (offset)
-      OFS_ID: read_value = ID_VALUE;
-      OFS_CONTROL: read_value = {30'h0, control};
-      OFS_CPL_TIMEOUT: read_value = cpl_timeout;
-      OFS_CRS_RETRY: read_value = {24'h0, crs_retry};
-      OFS_REPLAY_TIMER: read_value = {16'h0, replay_timer};
-      OFS_ACKNAK_LATENCY: read_value = {16'h0, acknak_latency};
-      OFS_UPDATEFC_PERIOD: read_value = {16'h0, updatefc_period};
-      OFS_LINK_STATUS: read_value = {22'h0, dl_state, 2'b00, link_state, 3'b000, link_up};
-      OFS_MSI_BASE_LO: read_value = {msi_base[31:12], 12'h000};
-      OFS_MSI_BASE_HI: read_value = msi_base[63:32];
-      OFS_MSI_LIMIT_LO: read_value = {msi_limit[31:12], 12'hFFF};
-      OFS_MSI_LIMIT_HI: read_value = msi_limit[63:32];
+      OFS_ID: stored_value = ID_VALUE;
+      OFS_CONTROL: stored_value = {30'h0, control};
+      OFS_CPL_TIMEOUT: stored_value = cpl_timeout;
+      OFS_CRS_RETRY: stored_value = {24'h0, crs_retry};
+      OFS_REPLAY_TIMER: stored_value = {16'h0, replay_timer};
+      OFS_ACKNAK_LATENCY: stored_value = {16'h0, acknak_latency};
+      OFS_UPDATEFC_PERIOD: stored_value = {16'h0, updatefc_period};
+      OFS_MSI_BASE_LO: stored_value = {msi_base[31:12], 12'h000};
+      OFS_MSI_BASE_HI: stored_value = msi_base[63:32];
+      OFS_MSI_LIMIT_LO: stored_value = {msi_limit[31:12], 12'hFFF};
+      OFS_MSI_LIMIT_HI: stored_value = msi_limit[63:32];
       default: begin
         if (is_ecc_status)
-          read_value = {15'h0, uncorrectable[ram_index], corrected_count[ram_index]};
+          stored_value = {15'h0, uncorrectable[ram_index], corrected_count[ram_index]};
         else if (is_window) begin
           case (window_slot)
             WIN_CTRL:
-            read_value = {26'h0, window_kind[window_index], 3'b000, window_enable[window_index]};
-            WIN_BASE_LO: read_value = {window_base[window_index][31:12], 12'h000};
-            WIN_BASE_HI: read_value = window_base[window_index][63:32];
-            WIN_LIMIT_LO: read_value = {window_limit[window_index][31:12], 12'hFFF};
-            WIN_LIMIT_HI: read_value = window_limit[window_index][63:32];
-            WIN_TARGET_LO: read_value = {window_target[window_index][31:12], 12'h000};
-            WIN_TARGET_HI: read_value = window_target[window_index][63:32];
-            default: read_value = '0;
+            stored_value = {26'h0, window_kind[window_index], 3'b000, window_enable[window_index]};
+            WIN_BASE_LO: stored_value = {window_base[window_index][31:12], 12'h000};
+            WIN_BASE_HI: stored_value = window_base[window_index][63:32];
+            WIN_LIMIT_LO: stored_value = {window_limit[window_index][31:12], 12'hFFF};
+            WIN_LIMIT_HI: stored_value = window_limit[window_index][63:32];
+            WIN_TARGET_LO: stored_value = {window_target[window_index][31:12], 12'h000};
+            WIN_TARGET_HI: stored_value = window_target[window_index][63:32];
+            default: stored_value = '0;
           endcase
         end
       end
     endcase
   end
+
+  // Writes merge with the stored value alone, so that the link status inputs
+  // do not reach the data pins of every bridge register.
+  assign read_value = offset == OFS_LINK_STATUS ?
+      {22'h0, dl_state, 2'b00, link_state, 3'b000, link_up} : stored_value;
 
   // APB SEQUENCE
   // The containment registers are a second view of the vendor capability,
