@@ -321,8 +321,16 @@ input arrives half a cycle late, and the address decode and the write
 enables then fan out to the registers spread over the core, with about
 1.08 ns of logic, buffers and wire. About 1,500 endpoints fail. In
 synthesis, without wires, the same path had 338.2 ps to spare. Because ``apb_req`` is an input of the full
-design too, this is a real failure, which the RTL must fix, for example by
-registering the APB request before the decode.
+design too, this was a real failure.
+
+The RTL now registers the APB request and decodes bridge register accesses
+from that register one cycle later (``lrc_regs`` notes, APB sequence), and
+the byte merge of a write no longer reads the link status inputs. In
+``LRC_SYNTH_ONLY=lrc_regs make synth`` of this version, the worst input path
+into a register runs from ``ecc`` to a CORRECTED count (530.5 ps to spare),
+the worst APB input path ends at ``cfg_request`` (557.4 ps), and the decode
+paths from the request register have 1,113.7 ps to spare. The unit has
+14,210 cells and 2,153.4 µm² there.
 
 Not run: ``lrc_dl_rx``, a ``lrc_regs`` run to the end, the two-level runs of
 the large units, and a look at the clock trees of the pin-sized dies, whose
