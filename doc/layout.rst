@@ -60,6 +60,16 @@ less than the 20 ps for hold, and the unit's own clock skew is charged to
 every port path. The later steps of the flow keep these delays. The arrival
 range of each run is in ``4_lrc_port_delays.rpt`` of its reports.
 
+The arrivals are read at the slow corner, and the moved delays apply at both
+corners. The tree is about 40 % faster at BC. In the ``lrc_regs`` run of
+``make pnr`` after global routing, the clock reaches a ``cfg_request``
+register after 251.9 ps at WC and 150.4 ps at BC, so the hold check of an
+output at BC is charged roughly 140 ps more than the fast tree would give.
+The input hold check at BC is wrong the other way: it takes the WC earliest
+arrival, which is later than the BC one, and is optimistic by the
+difference. One delay per bound cannot carry both corners' values, so neither
+direction is corrected yet.
+
 The skew on the pin-sized dies is large (163 ps in ``lrc_regs``), so hold
 repair needs many buffers. ``syn/layout_repair.tcl`` lets repair add up to
 60 % of the cell count in buffers, after the clock tree and after global
