@@ -317,7 +317,14 @@ Runs
   -57.3 ps on the APB write paths and did not improve further.
 - ``lrc_regs``, resumed after placement with the move fixed: stopped by hand
   early in setup repair after the clock tree, to give the machine to the
-  smaller units first. A further resumed run is queued after ``lrc_order``.
+  smaller units first.
+- ``lrc_regs`` on this version, with the APB request registered: in detailed
+  routing when these notes were written. Setup is met after the clock tree
+  and after global routing (worst slack 10.6 ps at WC, TNS 0). Hold repair
+  after global routing stopped at -90.5 ps at BC, on the ``cfg_request``
+  outputs. Those paths have 92 ps of setup slack at WC and need about 100 ps
+  more delay at BC, so repair cannot close them. Most of the shortfall is the
+  WC insertion delay charged at BC (see Port delays).
 - ``lrc_cfg`` and ``lrc_err``: finished, in the table.
 - ``lrc_order``: started after ``lrc_err`` and still in global routing when
   these notes were written. After the clock tree step its worst setup slack
