@@ -60,6 +60,16 @@ less than the 20 ps for hold, and the unit's own clock skew is charged to
 every port path. The later steps of the flow keep these delays. The arrival
 range of each run is in ``4_lrc_port_delays.rpt`` of its reports.
 
+The arrivals are read at the slow corner, and the moved delays apply at both
+corners. The tree is about 40 % faster at BC. In the ``lrc_regs`` run of
+``make pnr`` after global routing, the clock reaches a ``cfg_request``
+register after 251.9 ps at WC and 150.4 ps at BC, so the hold check of an
+output at BC is charged roughly 140 ps more than the fast tree would give.
+The input hold check at BC is wrong the other way: it takes the WC earliest
+arrival, which is later than the BC one, and is optimistic by the
+difference. One delay per bound cannot carry both corners' values, so neither
+direction is corrected yet.
+
 The skew on the pin-sized dies is large (163 ps in ``lrc_regs``), so hold
 repair needs many buffers. ``syn/layout_repair.tcl`` lets repair add up to
 60 % of the cell count in buffers, after the clock tree and after global
@@ -108,6 +118,11 @@ utilization of 40 %.
      - from utilization
      - 40 %
      - about 5,800
+   * - ``lrc_dl_rx_check`` (block)
+     - 1,356
+     - 38.34 × 38.34
+     - fixed
+     - about 1,560
 
 - Placement density is 0.50 for every unit. The pin-sized dies leave the
   small units at 10 to 15 % utilization, so their cells sit in the middle of
@@ -157,9 +172,21 @@ no type parameter (which a black box cannot take) are listed:
    * - ``lrc_dl_rx``
      - ``lrc_dl_rx_frame``, ``lrc_dl_rx_check``
 
-This scheme has not been run. The block sizes are not known yet, the blocks
-have no die entries of their own (they have wide ports too, so most of them
-will need one), and the block pins are not placed to face the unit's logic.
+This scheme has not been run to the end. ``LRC_PNR_DRY_RUN=1`` runs none of
+the flow's tools. For each unit it prints the floorplan settings of every
+block and of the unit and the flow steps that each of them would make, and it
+fails unless the unit's config reads exactly the LEF and the per-corner
+timing models that the block runs write, and takes every block as a black box
+in synthesis. The unit's own synthesis step needs the abstracts, so the dry
+run lists it as waiting for them.
+
+The smallest block is ``lrc_dl_rx_check`` in ``lrc_dl_rx``, with 1,356 port
+bits and about 2,100 generic cells before technology mapping (``lrc_dl_rx_frame``
+has 1,902 port bits and about 9,500). It has a die of its own, sized for its
+pins like the small units (38.34 × 38.34 µm, about 1,560 pin positions).
+``LRC_PNR_ONLY=lrc_dl_rx LRC_PNR_DRY_RUN=1 make pnr`` passes on this version.
+Other blocks have no die entry yet and take a core at 40 % utilization, and
+no block's pins are placed to face the unit's logic.
 ``lrc_axi_out_read``, the largest part of ``lrc_axi_out``, takes a type
 parameter and stays in the unit's own logic.
 
@@ -184,6 +211,9 @@ Running
      - A limit of four hours per unit (three hours by default).
    * - ``LRC_PNR_CORES=8 make pnr``
      - Eight cores per run.
+   * - ``LRC_PNR_ONLY=lrc_dl_rx LRC_PNR_DRY_RUN=1 make pnr``
+     - No layout. Prints the settings and flow steps of the unit and its
+       blocks and checks the abstract files between them.
 
 Work folders are ``build/pnr/<unit>``, with ``pnr.log`` and ``result.txt``.
 A run that stops or reaches its time limit is ``FAILED``, and so is a run
@@ -287,7 +317,14 @@ Runs
   -57.3 ps on the APB write paths and did not improve further.
 - ``lrc_regs``, resumed after placement with the move fixed: stopped by hand
   early in setup repair after the clock tree, to give the machine to the
-  smaller units first. A further resumed run is queued after ``lrc_order``.
+  smaller units first.
+- ``lrc_regs`` on this version, with the APB request registered: in detailed
+  routing when these notes were written. Setup is met after the clock tree
+  and after global routing (worst slack 10.6 ps at WC, TNS 0). Hold repair
+  after global routing stopped at -90.5 ps at BC, on the ``cfg_request``
+  outputs. Those paths have 92 ps of setup slack at WC and need about 100 ps
+  more delay at BC, so repair cannot close them. Most of the shortfall is the
+  WC insertion delay charged at BC (see Port delays).
 - ``lrc_cfg`` and ``lrc_err``: finished, in the table.
 - ``lrc_order``: started after ``lrc_err`` and still in global routing when
   these notes were written. After the clock tree step its worst setup slack
@@ -301,8 +338,16 @@ input arrives half a cycle late, and the address decode and the write
 enables then fan out to the registers spread over the core, with about
 1.08 ns of logic, buffers and wire. About 1,500 endpoints fail. In
 synthesis, without wires, the same path had 338.2 ps to spare. Because ``apb_req`` is an input of the full
-design too, this is a real failure, which the RTL must fix, for example by
-registering the APB request before the decode.
+design too, this was a real failure.
+
+The RTL now registers the APB request and decodes bridge register accesses
+from that register one cycle later (``lrc_regs`` notes, APB sequence), and
+the byte merge of a write no longer reads the link status inputs. In
+``LRC_SYNTH_ONLY=lrc_regs make synth`` of this version, the worst input path
+into a register runs from ``ecc`` to a CORRECTED count (530.5 ps to spare),
+the worst APB input path ends at ``cfg_request`` (557.4 ps), and the decode
+paths from the request register have 1,113.7 ps to spare. The unit has
+14,210 cells and 2,153.4 µm² there.
 
 Not run: ``lrc_dl_rx``, a ``lrc_regs`` run to the end, the two-level runs of
 the large units, and a look at the clock trees of the pin-sized dies, whose
