@@ -423,4 +423,4 @@ covering test does not exist yet says so.
      - low
      - Bridge registers answer with two wait states, configuration space and
        containment registers with four, as the register notes now state.
-     - ``dv/unit/ctrl`` wait state test
+     - ``test_apb_wait_states`` (``dv/unit/ctrl``)

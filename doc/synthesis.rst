@@ -187,6 +187,30 @@ only``.
      - ``lrc_rx_tl``, 1501
      - ``lrc_order``, 375
      - compare of completion queue registers
+   * - ``cpl_release_valid``, ``cpl_release``
+     - ``lrc_order``, 938
+     - ``lrc_tag_tracker``, 375
+     - driven from registers
+   * - ``np_sent_valid``, ``np_sent_tag``, ``np_cancel_valid``,
+       ``np_cancel_tag``
+     - ``lrc_tx_tl``, 938
+     - ``lrc_tag_tracker``, 375
+     - driven from registers
+   * - ``rd_tag_valid``, ``np_tag_valid``, ``rd_take_ready``,
+       ``read_ticket_ready``, ``park_expire``
+     - ``lrc_tag_tracker``, 1426
+     - ``lrc_axi_out``, 450
+     - driven from registers, ``rd_tag_valid`` after a compare on the
+       reserved ring space; the take answers in the same cycle
+   * - ``p_valid``, ``p_tlp``
+     - ``lrc_axi_out``, 1501
+     - ``lrc_tx_tl``, 375
+     - send stage registers
+   * - ``tlp_ready``
+     - ``lrc_dl_tx``, 700
+     - ``lrc_tx_tl``, 1176
+     - ring room check and frame stage take (21 levels), 196 ps behind it in
+       ``lrc_tx_tl``
 
 Running
 -------
@@ -236,23 +260,13 @@ request fields and read tickets were moved into register files.
 Results
 -------
 
-The figures below are at the slow corner, with the speed script and the flop
-array limit of the flow (4,096 bits), and the slack is in picoseconds. The
-units of this round (``lrc_axi_in``, ``lrc_dl_tx``, ``lrc_tx_tl``,
-``lrc_rx_tl``, ``lrc_dl_rx``, ``lrc_order``, ``lrc_err``, ``lrc_regs`` and
-``lrc_cfg``) were synthesized with ``LRC_SYNTH_ONLY`` and timed alone with
-``syn/timing.tcl`` under the unit port budgets. The times are wall-clock
-minutes on a shared machine. The ``lrc_rx_tl`` run stopped after its netlist,
-in the flow step that reads the SDC, on an earlier version of the SDC, and its
-netlist was then timed with ``syn/timing.tcl``. ``lrc_tag_tracker``,
-``lrc_axi_out``, ``lrc_tx_tl`` and ``lrc_order`` were then run again with
-``LRC_SYNTH_ONLY`` from one later version of the sources, with the rework of
-the tracker storage, the answer engine and the read path of ``lrc_axi_out``
-merged, and the final SDC. The same-ID hand-over of the read pick in
-``lrc_tag_order`` came after that run and is not in the tracker's figures.
-The ``lrc_tag_tracker`` storage rework alone, before the answer engine
-changes were merged, reached -337.1 ps register to register (49 levels,
-``u_read.req_slot`` to ``u_table.u_release.query_released``).
+The table below is the output of one ``make synth`` (``LRC_SYNTH_JOBS=3``)
+of a single version of the sources: all eleven units, the glue and the
+linked full design. The figures are at the slow corner, with the speed script
+and the flop array limit of the flow (4,096 bits), and the slack is in
+picoseconds. Times are wall-clock minutes on a shared machine. OpenSTA took
+about 12 minutes and 4.4 GB to time the full design of 1.07 million cells.
+That version came before the unit changes listed under Unit runs below.
 
 .. list-table::
    :header-rows: 1
@@ -273,17 +287,17 @@ changes were merged, reached -337.1 ps register to register (49 levels,
      - 0.0
      - 0
      - 776.5
-     - 12
+     - 5
      - met
    * - ``lrc_dl_tx``
-     - 161,641
-     - 35,073.8
-     - 2.0
-     - 0.0
-     - 0
-     - 280.5
-     - 30
-     - met
+     - 162,024
+     - 35,106.7
+     - -59.0
+     - -59.0
+     - 1
+     - 319.5
+     - 23
+     - ports only
    * - ``lrc_tx_tl``
      - 70,317
      - 17,268.3
@@ -291,8 +305,8 @@ changes were merged, reached -337.1 ps register to register (49 levels,
      - -147.7
      - 1
      - 646.9
-     - 13
-     - missed at a port
+     - 4
+     - ports only
    * - ``lrc_rx_tl``
      - 258,472
      - 70,792.3
@@ -300,16 +314,16 @@ changes were merged, reached -337.1 ps register to register (49 levels,
      - 0.0
      - 0
      - 150.2
-     - 43
+     - 51
      - met
    * - ``lrc_tag_tracker``
-     - 320,551
-     - 47,517.2
-     - -1,481.7
-     - -5,273,861.9
-     - 14,525
-     - -548.3
-     - 20
+     - 328,546
+     - 48,054.4
+     - -1,471.5
+     - -5,288,515.3
+     - 15,479
+     - -476.4
+     - 51
      - missed
    * - ``lrc_axi_out``
      - 79,126
@@ -318,7 +332,7 @@ changes were merged, reached -337.1 ps register to register (49 levels,
      - -1,021.8
      - 5
      - 467.0
-     - 4
+     - 10
      - ports only
    * - ``lrc_dl_rx``
      - 63,056
@@ -327,7 +341,7 @@ changes were merged, reached -337.1 ps register to register (49 levels,
      - 0.0
      - 0
      - 980.9
-     - 10
+     - 14
      - met
    * - ``lrc_order``
      - 6,440
@@ -336,8 +350,8 @@ changes were merged, reached -337.1 ps register to register (49 levels,
      - -148,176.1
      - 271
      - 853.9
-     - 1
-     - missed at a port
+     - 2
+     - ports only
    * - ``lrc_err``
      - 5,553
      - 1,012.7
@@ -348,13 +362,13 @@ changes were merged, reached -337.1 ps register to register (49 levels,
      - 1
      - met
    * - ``lrc_regs``
-     - 14,117
-     - 2,133.6
+     - 14,160
+     - 2,143.1
      - 63.6
      - 0.0
      - 0
-     - 1,257.0
-     - 3
+     - 1,191.6
+     - 2
      - met
    * - ``lrc_cfg``
      - 5,089
@@ -365,70 +379,125 @@ changes were merged, reached -337.1 ps register to register (49 levels,
      - 1,274.5
      - 1
      - met
+   * - full design (``lrc_top``)
+     - 1,073,836
+     - 219,064.7
+     - -1,057.9
+     - -982,938.6
+     - 3,099
+     - -1,057.9
+     - 3
+     - missed
 
-Seven of the nine units of this round meet 1.876 ns alone, port paths
-included. ``lrc_tx_tl`` misses on one endpoint, from ``p_tlp`` of
-``lrc_axi_out`` through the qualification of a posted head that enters an empty
-queue (20 levels, 1086 ps after the port). The split of that net needs the
-time at which ``lrc_axi_out`` drives ``p_tlp``, which its own run has to
-give. ``lrc_order`` misses only on the arrival paths described below, and
-meets the clock by 14.8 ps without them.
+The full design misses 1.876 ns by 1,057.9 ps on 3,099 endpoints. The paths
+that fail cross units or lie in the tag tracker:
 
-The ``lrc_tag_tracker`` row comes from a later run of that unit alone
-(``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``) on the sources with the
-reworked tag table, so it is not from the same version as the other rows.
-With its hierarchy kept the run took 17 to 33 minutes in three runs on a
-shared machine: coarse synthesis about 4 minutes, then ABC submodule by
-submodule, longest on ``lrc_tag_order`` and ``lrc_tag_table``. Flat runs had
-not finished ABC in 50 and 98 minutes.
+- ``cpl_release`` of ``lrc_order`` through the release stage and the answer
+  planner of the tracker into the 256-to-1 reads of its tag table (67
+  levels, -1,057.9 ps).
+- The ring room check of ``lrc_rx_tl`` through the arrivals into the
+  requester ID table of ``lrc_order`` (-550.4 ps), and the stamps back into
+  the completion queue of ``lrc_rx_tl`` (-392.0 ps).
+- The posted queue head of ``lrc_rx_tl`` through ``lrc_order`` and
+  ``write_ready`` of ``lrc_axi_in`` back to the pop (-13.5 ps).
 
-The tracker misses the clock on register-to-register paths (known issue
-KI-29). Its worst paths end at the 256-to-1 selections of the tag table on
-``r_query_tag`` (``complete_q``, ``split_q``, the released flag, the status
-and ring base register files). The answer planner of ``lrc_tag_read`` forms
-that tag in the same cycle, from its own request slot (-337.1 ps, 49 levels)
-or from the release through ``complete_valid``. The table's part of these
-paths was shortened in two runs of ``LRC_SYNTH_ONLY=lrc_tag_tracker make
-synth``:
+Every other path of the full design meets, and the worst path that ends in
+each unit is listed per submodule in ``timing.log`` (lines starting
+``lrc_module``).
+
+Unit runs
+---------
+
+After that run the units below were changed and synthesized again alone with
+``LRC_SYNTH_ONLY``, each under the current SDC. These rows do not come from
+one version, and the full design has not been timed with them.
 
 .. list-table::
    :header-rows: 1
+   :widths: 16 10 10 10 10 44
 
-   * - Run
+   * - Unit
+     - Cells
+     - WNS (ps)
      - Register WNS (ps)
-     - Worst register path
-   * - reworked table
-     - -1,040.8
-     - release through the planner's timeout port into the quarantine count
-       (59 levels), which added a population count over 256 tags
-   * - quarantine count from the two timeout slots
-     - -577.4
-     - release through the planner into the released flag of the queried tag
-       (56 levels)
-   * - release decisions formed per tag and picked by the release tag
-     - -337.1
-     - planner request slot through the queried tag into the released flag
-       (49 levels)
+     - Result
+     - Change
+   * - ``lrc_tag_tracker``
+     - 425,369
+     - -1,002.8
+     - -38.8
+     - missed
+     - The tag table is read for the planner's current tag and for the
+       offered first tag in parallel, and the registered load decision picks
+       the answer. The walk hands over to the planner from registers, and the
+       planner's ring reads wait in a two-entry queue. The read pick keeps the
+       two oldest ready reads while an offer waits.
+   * - ``lrc_order``
+     - 6,061
+     - -89.6
+     - 553.2
+     - ports only
+     - Arrivals are registered and stamped in the next cycle. The remaining
+       path runs from ``posted_head`` through the 64-bit MSI window compare to
+       ``posted_head_pop`` (18 levels).
+   * - ``lrc_rx_tl``
+     - 258,829
+     - -44.0
+     - 27.7
+     - ports only
+     - Arrivals leave in the slot of their event, and the late stamp is
+       written into the completion queue. The miss is on ``posted_head_pop``
+       to the posted data return (12 levels), a path that was not changed
+       and met by 10.3 ps before.
+   * - ``lrc_axi_out``
+     - 84,670
+     - 69.5
+     - 520.7
+     - met
+     - ARREADY, the take handshakes, the done events and ``p_tlp`` leave from
+       registers.
+   * - ``lrc_tx_tl``
+     - 70,317
+     - 52.0
+     - 646.9
+     - met
+     - Not changed. Its netlist of the run above was timed again with the
+       new ``p_tlp`` budget.
+   * - ``lrc_dl_tx``
+     - 162,129
+     - 116.7
+     - 338.0
+     - met
+     - A cut TLP is taken back out of the replay ring. Timed again with
+       ``syn/timing.tcl`` under the new ``tlp_ready`` split (-24.4 ps under
+       the old one).
+   * - ``lrc_axi_in``
+     - 82,622
+     - -73.0
+     - 617.4
+     - ports only
+     - A header store for the Completer abort log. The miss is on
+       ``m_axi_resp`` to the read splitter's next DW (15 levels), a path that
+       was not changed and met by 110.9 ps before.
+   * - ``lrc_regs``
+     - 14,210
+     - 63.6
+     - 1,113.7
+     - met
+     - The APB request is registered before bridge registers are decoded.
 
-Paths that start and end inside the answer engine, where the paths of known
-issue KI-45 lie, meet the clock in the last run. The worst ones that end in
-``lrc_tag_read`` or ``lrc_tag_order`` are listed per submodule in
-``timing.log``. They start at ``u_read.req_slot`` and end at the ticket
-bypass (+121.5 ps, 38 levels), the queried tag (+132.4 ps), the bypass valid
-flag (+133.5 ps) and the ticket register file read (+164.2 ps).
+Worst paths
+-----------
 
+The worst path of every design and its worst register-to-register path in the
+``make synth`` run above. Names are hierarchical register names with bit
+indices dropped.
 
-The worst path of every unit and its worst register-to-register path are
-below, for ``lrc_axi_out`` from the previous round. ``make
-synth`` prints the five worst of each kind, one per pair of start and end
-signals. Names are the hierarchical register names of the unit,
-with bit indices dropped.
-
-.. list-table:: Worst path and worst register-to-register path of each unit
+.. list-table:: Worst path and worst register-to-register path of each design
    :header-rows: 1
    :widths: 18 10 8 32 32
 
-   * - Unit
+   * - Design
      - Slack (ps)
      - Levels
      - Start
@@ -444,15 +513,15 @@ with bit indices dropped.
      - ``u_read.u_track.read_index``
      - ``u_read.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/addr_in``
    * - ``lrc_dl_tx``
-     - 2.0
-     - 19
-     - ``u_frame.header_4dw``
+     - -59.0
+     - 21
+     - ``u_frame.header_clean``
      - ``tlp_ready``
    * - ``lrc_dl_tx`` (register)
-     - 280.5
+     - 319.5
      - 29
      - ``u_pack.desc_read``
-     - ``u_buffer.loaded``
+     - ``u_buffer.read_pos``
    * - ``lrc_tx_tl``
      - -147.7
      - 20
@@ -474,19 +543,19 @@ with bit indices dropped.
      - ``write_rollback``
      - ``u_cpl_ring.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/addr_in``
    * - ``lrc_tag_tracker``
-     - -1,481.7
-     - 35
+     - -1,471.5
+     - 37
      - ``cpl_release``
      - ``cpl_ring_read``
    * - ``lrc_tag_tracker`` (register)
-     - -548.3
-     - 55
-     - ``u_read.u_order.walk_slot``
-     - ``u_table.u_release.query_released``
+     - -476.4
+     - 53
+     - ``u_read.u_order/u_expiry/walk_slot``
+     - ``u_table/u_release/query_released``
    * - ``lrc_axi_out``
      - -354.3
      - 9
-     - ``s_axi_req`` (AR length)
+     - ``s_axi_req``
      - ``ar_ready``
    * - ``lrc_axi_out`` (register)
      - 467.0
@@ -529,10 +598,10 @@ with bit indices dropped.
      - ``settings``
      - ``settings``
    * - ``lrc_regs`` (register)
-     - 1,257.0
-     - 10
-     - ``corrected_count``
-     - ``corrected_count``
+     - 1,191.6
+     - 13
+     - ``window_limit``
+     - ``cpl_timeout``
    * - ``lrc_cfg``
      - 230.6
      - 2
@@ -543,12 +612,22 @@ with bit indices dropped.
      - 8
      - ``cfg_settings``
      - ``io_limit_upper``
+   * - full design
+     - -1,057.9
+     - 67
+     - ``u_order/cpl_release``
+     - ``u_tag_tracker/u_table/u_release/query_released``
+   * - full design (register)
+     - -1,057.9
+     - 67
+     - ``u_order/cpl_release``
+     - ``u_tag_tracker/u_table/u_release/query_released``
 
 Paths that were fixed
 ---------------------
 
-The register-to-register paths that missed the clock before this round, and
-what they are now:
+The register-to-register paths that missed the clock in earlier runs, and
+what became of them:
 
 .. list-table::
    :header-rows: 1
@@ -575,15 +654,14 @@ what they are now:
      - Two stages: run-end table, then run search and send
    * - ``lrc_axi_out`` read piece generator
      - -339.0 ps, 46 levels
-     - -359.3 ps, 44 levels
-     - Not changed (known issue KI-1)
+     - not among the failing paths (register WNS of the unit +520.7 ps)
+     - AR through its own decode stage, next piece worked out a cycle ahead
    * - ``lrc_tag_tracker`` answer planner and release into the tag table
      - no figure (run not finished)
-     - -337.1 ps, 49 levels
-     - Hierarchy kept in synthesis, multi-bit tag fields in register files
-       with the arrived DWs and status updated a cycle after the release,
-       quarantine count from the timeout slots, release decisions per tag.
-       Still missed (KI-29)
+     - -38.8 ps register to register
+     - Hierarchy kept in synthesis, multi-bit tag fields in register files,
+       table read for two query tags in parallel, walk hand-over from
+       registers. Still missed (KI-29)
 
 ``lrc_rx_tl`` maps to 257,629 cells, down from 270,760. Its ten largest
 contributors, counted in generic gates before ABC with the hierarchy kept,
@@ -596,50 +674,6 @@ and 7,446). None of them is waste. Each ring bank carries its own SECDED
 decoders although a ring reads one bank per cycle (about 2,900 generic gates
 per ring), and the stage registers carry the raw header beside the decoded
 one for the error log. Both could be shared, which was not done.
-
-Paths at unit ports
--------------------
-
-The port paths that failed in the units' own runs before this round, and what
-became of them:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Path
-     - Now
-   * - ``drain`` to the ready outputs of ``lrc_tx_tl`` and ``lrc_axi_in``,
-       to ``u_buffer.loaded`` of ``lrc_dl_tx`` (25 levels) and to the ring
-       read-ready signals of ``lrc_rx_tl`` (19 to 21 levels)
-     - ``drain`` is registered at every unit input
-   * - ``lrc_dl_tx`` ``settings`` to ``u_replay.timer_count`` (26 levels)
-     - ``settings`` is registered at the unit input
-   * - ``lrc_rx_tl`` ``rx_valid`` to ``cpl_lookup`` (22 levels)
-     - the lookups leave a register in ``lrc_dl_rx`` instead
-   * - ``lrc_err`` ``cfg_link_disable`` to ``link_disable_req``
-     - ``cfg_link_disable`` is registered at the unit input
-   * - ``lrc_cfg`` ``apb_request`` to ``vsec_request``
-     - ``vsec_request`` is registered
-   * - ``lrc_order`` ``arrival`` to ``arrival_stamp`` (18 levels)
-     - budgeted, and still missed (see below)
-
-The arrivals of a beat leave the commit stage of ``lrc_rx_tl`` only after the
-ring room check, 1497 ps after the clock, and their stamps must come back from
-``lrc_order`` in the same cycle, where they take 121 ps to the queue
-registers. That leaves ``lrc_order`` 174 ps, and its stamp lookup takes 670 ps
-and the update of its requester ID table and posted count 951 ps, so the path
-misses the clock in the full design as well as in the unit runs. The budgets put the miss into the run of
-``lrc_order``. Closing it needs the arrivals to be known before the ring room
-check, or the stamps of the segments to be formed ahead of their slots.
-
-Full design
------------
-
-The full design is timed only when every unit has a netlist from the same
-sources. The tag tracker netlist comes from newer sources than the others,
-so there is no full-design row.
-
 
 Not run
 -------

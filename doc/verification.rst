@@ -849,12 +849,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        flops, which ``scripts/mutant_equiv.py`` does not do since the read path of
        ``lrc_axi_out`` holds the request FIFO of its decode stage. The eqy run on
        ``lrc_tag_table`` for mutant 8 did not finish within 15 minutes.
-   * - KI-20
-     - A device read answered with CA is reported as Completer abort without
-       its header.
-     - defect
-     - ``lrc_axi_in`` keeps only the completion fields of a read, not its
-       header.
    * - KI-22
      - The operand length and natural alignment of an AtomicOp from below are
        not checked. A malformed AtomicOp gets UR with a Byte Count taken from
@@ -877,46 +871,52 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        reset, which is not built.
    * - KI-26
      - The ``lrc_ring`` data read-back is proved to 5 steps and
-       ``lrc_tag_table`` ownership to 12 steps. The replay proof closes only with
-       TLPs of 8 to 11 ring DWs (at most four in the reduced ring), has no ECC
-       injection and leaves the replay timer limit free. Drain and link reset are
-       held low in the ``lrc_order`` harness, and the tag tracker above
+       ``lrc_tag_table`` ownership to 12 steps. The replay proof closes only
+       with TLPs of 8 to 11 ring DWs (at most four in the reduced ring), has
+       no ECC injection, leaves the replay timer limit free, and models the
+       stream buffer of ``lrc_dl_tx`` abstractly, so the rewind of a cut TLP
+       and the clearing of its dirty flags are not in it. Drain and link reset
+       are held low in the ``lrc_order`` harness, and the tag tracker above
        ``lrc_tag_table`` is in no proof.
      - verification limit
      - k-induction and PDR did not close within 5 minutes for those. With 4 to
-       7 DWs per TLP the replay induction step gave no answer in 10 minutes. The
-       Verilator runs of the same properties and the unit tests cover the rest.
+       7 DWs per TLP the replay induction step gave no answer in 10 minutes.
+       The Verilator runs of the same properties, the buffer assertions and
+       the unit tests (``test_drain_cut_without_link_reset``) cover the rest.
    * - KI-29
-     - ``lrc_tag_tracker`` misses 1.876 ns by 548.3 ps register to register
-       (55 levels, from the expiry walk slot of ``lrc_tag_order_expiry`` through
-       the planner's query tag to the 256:1 selections of ``lrc_tag_table``) and by
-       1,481.7 ps at its ports (``cpl_release`` to ``cpl_ring_read``). The full design
-       has not been timed from unit netlists of one version of the sources.
+     - ``lrc_tag_tracker`` misses 1.876 ns by 38.8 ps register to register (42
+       levels, from the tag-to-slot table of ``lrc_tag_order`` to its ticket
+       field read) and by 1,002.8 ps at its ports (``cpl_release`` to
+       ``cpl_ring_read``) in its own run (``LRC_SYNTH_ONLY=lrc_tag_tracker
+       make synth``). In the full design of the ``make synth`` run of one
+       version, before this rework, the worst path runs from ``cpl_release``
+       of ``lrc_order`` into the tag table (-1,057.9 ps, 67 levels).
      - target miss
-     - Two attempts on the table side brought its own paths from -1,040.8 to
-       -337.1 ps (quarantine count from the timeout slots, release decisions per
-       tag). The remaining paths run through the answer planner, which forms
-       ``r_query_tag`` in the cycle from its slot, the walk or the release, as the
-       3-cycle release to RVALID path asks. The tracker is synthesized with its
-       hierarchy kept (``SYNTH_HIERARCHICAL``) in about 20 minutes. The same-ID
-       hand-over of the pick was added after this run and is not timed.
+     - The register paths of the answer planner, the expiry walk and the pick
+       now meet or nearly so (the table is read for two query tags in parallel
+       and the walk hands over from registers). What is left runs through the
+       direct load of a release: the tag-to-slot lookup of ``lrc_tag_order``
+       (256 to 1) and the slot reads that decide the load, in the release
+       cycle. Looking up the slot of the next release a cycle ahead, from the
+       completion head that ``lrc_order`` holds, would close it. The tracker
+       is synthesized with its hierarchy kept (``SYNTH_HIERARCHICAL``) in
+       about 20 minutes.
    * - KI-30
-     - Three unit port paths miss 1.876 ns in their unit's own run under the SDC's
-       port budgets. ``lrc_order`` misses by 601.4 ps on the arrivals from
-       ``lrc_rx_tl`` to its stamps and requester ID table. ``lrc_tx_tl`` misses by
-       147.7 ps from ``p_tlp`` of ``lrc_axi_out`` to its head qualification.
-       ``lrc_axi_out`` keeps five port-to-port control paths (``ar.len`` to
-       ``ar_ready`` -354.3 ps, the tag take handshakes -309.9 and -189.6 ps,
-       ``p_ready`` to ``write_done_valid`` -132.6 ps, ``park_expire`` -35.5 ps).
-       ``lrc_dl_tx`` meets by 2.0 ps and ``lrc_rx_tl`` by 7.0 ps before placement.
+     - Two unit port paths and one cross-unit loop miss 1.876 ns in their
+       units' own runs under the SDC's port budgets (``LRC_SYNTH_ONLY``).
+       ``lrc_order`` misses by 89.6 ps from ``posted_head`` through the 64-bit
+       MSI window compare to ``posted_head_pop``, and ``lrc_rx_tl`` by 44.0 ps
+       from ``posted_head_pop`` to its posted data return. ``lrc_axi_in``
+       misses by 73.0 ps from ``m_axi_resp`` to the read splitter's next DW
+       (15 levels) and by 14.6 ps from ``msi_request`` to ``write_ready``.
      - target miss
-     - The arrivals leave ``lrc_rx_tl`` only after the ring room check and are
-       stamped in the same cycle, which does not fit one cycle in the full design
-       either. Arrivals known before that check would close it. ``p_tlp`` is formed
-       from the emit registers through a mux, so its split needs the arrival time
-       of ``lrc_axi_out``. The ``ar_ready`` path follows the AR pacing rule, which
-       reads the offered length. The take and done handshakes need a change of the
-       protocol between ``lrc_axi_out`` and the tag tracker.
+     - The arrival paths of ``lrc_order``, the port paths of ``lrc_axi_out``
+       and ``p_tlp`` into ``lrc_tx_tl`` are closed. The posted head loop was
+       +14.8 and +10.3 ps before and the ``lrc_axi_in`` paths +110.9 and +37.2
+       ps in the ``make synth`` run of one version, with unchanged logic, so
+       they sit at the edge of run-to-run variation. Classifying MSI writes
+       when they are stored in ``lrc_rx_tl`` would take the compare off the
+       posted loop. The full design has not been timed with the changed units.
    * - KI-34
      - A fresh TLP of more than two input beats reaches ``link_tx`` one cycle
        later per beat past the second, and ``lrc_dl_tx`` grew by about 35 % in
@@ -975,11 +975,13 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - allowed
      - The error is a one-cycle pulse per beat.
    * - KI-45
-     - The expiry walk, the direct load from a release and the same-ID
-       hand-over of the read pick in ``lrc_tag_order`` are on the failing paths of
-       KI-29 or have not been timed.
+     - The direct load from a release decides in ``lrc_tag_order`` in the
+       release cycle, and its paths are the failing port paths of KI-29. The
+       field-read and bypass paths of the pick in ``lrc_tag_order`` start at
+       the walk and the release.
      - target miss
-     - See KI-29.
+     - See KI-29. The same-ID hand-over and the registered pick of the read
+       order are timed in the tracker runs.
    * - KI-46
      - In a timeout storm that mixes reads answered with data and reads that
        time out, reads are answered past the programmed timeout plus 64 cycles
@@ -1021,15 +1023,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - A second AR without a ticket in the decode stage let a timeout storm answer
        past the timeout plus 64. The latency and throughput targets do not depend
        on the AR rate of such short reads.
-   * - KI-50
-     - A drain that cuts off a TLP in the frame stage of ``lrc_dl_tx`` leaves its
-       appended chunks in the replay ring without an index entry. If the drain ended
-       without a link reset, a later replay would misread the ring from that TLP.
-     - defect
-     - Found by reasoning while freeing the drain in the replay proof, which still
-       ends such drains with a link reset. ``lrc_err`` ends every drain with a link
-       reset, so it cannot happen in the block. Moving the ring's write position
-       back to the start of the cut TLP would close it. Not tested.
    * - KI-51
      - ``lrc_axi_out`` does not check that an INCR write stays inside its 4 KB
        page. Beats past the page are written from the start of the same page.
@@ -1057,6 +1050,50 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        until the next link reset. Keeping the upper line of each beat for the
        next one would leave one ring read per beat. Measured by ``make test``
        (``dv/top/test_top_perf.py``).
+   * - KI-55
+     - ARREADY comes from a register, so an AR offered less than 256 cycles
+       after the previous AR handshake waits one cycle for its length to be
+       seen by the pacing. Counted from ARVALID, such an AR reaches the first
+       beat of its MRd on the link in 13 cycles, one more than the target,
+       though nothing else is in flight. Counted from the handshake, as
+       ``latency_ar_to_tlp`` measures, it is 12.
+     - target miss
+     - The pacing rule takes an AR of L beats only L or more cycles after the
+       previous one, so ready depends on the offered length. The combinational
+       form missed timing at the block's AXI ports (-354.3 ps). A form that
+       keeps exact pacing and still answers a fresh AR in its first cycle has
+       not been found. ``test_ar_pacing`` checks both cases.
+   * - KI-56
+     - The random ordering test of ``lrc_order`` does not detect a completion
+       stamp compared with an arrived count one cycle old.
+     - verification limit
+     - Found by a planted bug on a copy. The directed
+       ``test_completion_behind_write_of_same_beat`` and the order proof catch
+       it.
+   * - KI-57
+     - The root port can reach DL_Active without sending an InitFC2 set. A
+       device that waits in FC_INIT2 then leaves it only on the root port's
+       first periodic UpdateFC, 4,096 cycles (7.7 µs) later at the default
+       period.
+     - defect
+     - Found by the gate-level smoke test on the RTL: the device model sends
+       InitFC2 from cycle 92 and reaches DL_Active at cycle 4,199. The base
+       specification has a port in FC_INIT2 send its InitFC2 DLLPs. The gate-
+       level smoke test programs UPDATEFC_PERIOD to 256 cycles to shorten the
+       wait. Not fixed.
+   * - KI-58
+     - On the synthesized netlist, a completion shorter than a ring line reads
+       back unknown from the completion ring of ``lrc_rx_tl``: the unused DWs
+       of the line come from data registers without reset, so the check bits
+       written with them are unknown and the decoded payload word is unknown
+       too. The gate-level smoke test fails at its first ECAM read (``make
+       gate``).
+     - defect
+     - Found by ``make gate`` on the full design. In silicon the same bits
+       would be written into data and check bits alike, so this is most likely
+       pessimism of the simulation from unknown state, but it is not shown.
+       Zeroing the unused DWs of a line before the ECC encoder would make the
+       line known. Not fixed.
 
 Not covered
 -----------
