@@ -361,7 +361,9 @@ Gate-level check
 of the ``lrc_top`` glue into the full design, and simulates it in Icarus
 Verilog with the ASAP7 cell models of the flow (the RVT files and
 ``empty.v``). The SRAM and register-file macros use the project's own models
-in ``rtl/sim``. Every register starts unknown, as Icarus leaves it.
+in ``rtl/sim``. Every register and every macro word starts unknown, as Icarus
+leaves it. Specify blocks are ignored, which is the Icarus default, so the
+check is functional with zero delays.
 
 The testbench is the one of ``dv/top``: ``lrc_tb_top.sv`` with the same
 Python environment and reference model. Icarus does not read the package
@@ -369,24 +371,39 @@ types of ``lrc_tb_top.sv``, so Yosys writes the wrapper out again as plain
 Verilog with ``lrc_top`` as a black box, which puts every struct field where
 slang packs it. ``dv/gate/cocotb_gate.py`` has two tests:
 
-- ``reset_known`` holds reset from an unknown start and then checks, on each
-  of 200 cycles after reset, that the control outputs are known: the valid
-  and ready outputs of both AXI ports, ``apb_pready``, ``apb_pslverr``,
-  ``intx``, the three error outputs, ``link_tx_valid`` and the three link
-  requests.
+- ``reset_known`` first shows that the outputs are unknown before reset. It
+  then holds reset and checks, on each of 200 cycles after reset, that the
+  control outputs are known: the valid and ready outputs of both AXI ports,
+  ``apb_pready``, ``apb_pslverr``, ``intx``, the three error outputs,
+  ``link_tx_valid`` and the three link requests. The other outputs are
+  payloads qualified by one of these.
 - ``smoke`` brings the link up, enumerates the endpoint through ECAM and
   compares the result with the cocotbext-pcie root complex, writes and reads
   64 bytes of MMIO, and has the device send one DMA write of 128 bytes and
   one MSI. The checks are those of the top-level tests.
 
-``LRC_GATE_UNIT=lrc_regs make gate`` checks one unit netlist alone: every
+Two details of ``smoke`` matter on the netlist:
+
+- It programs ``UPDATEFC_PERIOD`` to 256 cycles before the link comes up.
+  The root port can reach DL_Active without sending an InitFC2 set (KI-57),
+  so the device leaves FC_INIT2 only on the first periodic UpdateFC. With the
+  default period of 4,096 cycles the test takes 5,808 cycles, and with 256 it
+  takes 1,967.
+- AXI leaves the RDATA and WDATA bytes outside the lanes of a transfer
+  undefined, and data registers without reset keep them unknown on the
+  netlist. The test takes such bytes as zero and fails on an unknown byte in
+  a lane that the transfer uses, or in any lane of a read longer than one
+  beat.
+
+``LRC_GATE_UNIT=lrc_regs make gate`` checks one unit netlist alone. Every
 input is held at zero, the test first shows that outputs are unknown before
 reset, and then that every output bit is known after 16 cycles of reset.
-Outputs that carry a payload from registers without reset, next to a valid
-output of their own, are exempt and listed in ``dv/gate/cocotb_gate_unit.py``
-(``write_request``, ``read_request`` and ``cpl_release`` of ``lrc_order``).
-``python dv/gate/gate_runner.py --rtl`` runs the tests of
-``cocotb_gate.py`` on the RTL in Verilator, to check the tests themselves.
+Payload fields from registers without reset, each next to a valid of its own,
+are exempt. ``dv/gate/cocotb_gate_unit.py`` lists them by field, so the W
+channel of ``m_axi_req`` is exempt but its valid and ready bits are checked,
+and the check names the unknown bit ranges of every output.
+``python dv/gate/gate_runner.py --rtl`` runs the tests of ``cocotb_gate.py``
+on the RTL in Verilator, to check the tests themselves.
 
 A missing netlist stops ``make gate`` with the list of the missing files.
 A run that does not finish within ``LRC_GATE_TIMEOUT`` seconds (24 hours by
@@ -395,42 +412,107 @@ default) fails.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
+Every netlist below comes from the ``make synth`` run of one version given in
+the synthesis notes (1,073,847 cells in all), which came before the unit
+changes listed there under Unit runs.
+
 .. list-table::
    :header-rows: 1
 
    * - Command
-     - Netlist
+     - Design
      - Result
-   * - ``LRC_GATE_UNIT=lrc_regs make gate``
-     - ``lrc_regs`` from the flow's synthesis with this config, the same file
-       byte for byte as with the config before the layout settings
-     - passed: 1,980 of 2,334 output bits unknown before reset, every bit
-       known after it
-   * - ``LRC_GATE_UNIT=lrc_cfg make gate``
-     - ``lrc_cfg`` from the synthesis step of its layout run, copied to
-       ``build/syn``
-     - passed: 443 of 2,327 output bits unknown before reset, every bit
-       known after it
-   * - ``LRC_GATE_UNIT=lrc_err make gate``
-     - ``lrc_err`` from the synthesis step of its layout run, copied to
-       ``build/syn``
-     - passed: 41 of 44 output bits unknown before reset, every bit known
-       after it
-   * - ``LRC_GATE_UNIT=lrc_order make gate``
-     - ``lrc_order`` from the synthesis step of its layout run, copied to
-       ``build/syn``
-     - passed: 659 of 688 output bits unknown before reset, all known after
-       it but the 646 bits of the three exempt payload outputs
-   * - ``python dv/gate/gate_runner.py --rtl``
-     - none, the RTL in Verilator
-     - both tests passed, in 11,173 ns of simulated time (about 6,000
-       cycles)
    * - ``make gate``
-     - the full design
-     - not run: the twelve netlists of one version of the sources were not
-       at hand, and ``make gate`` stops with the list of missing files
+     - full design
+     - ``reset_known`` passed. ``smoke`` failed in cycle 540 at the first
+       ECAM read, whose RDATA is unknown in the four lanes it uses (KI-58)
+   * - ``LRC_GATE_UNIT=<unit> make gate``
+     - each of the eleven units alone
+     - passed, see the table below
+   * - ``python dv/gate/gate_runner.py --rtl``
+     - RTL in Verilator
+     - both tests passed, ``reset_known`` in 217 cycles and ``smoke`` in
+       1,967 cycles
 
-Icarus ran ``lrc_regs`` alone (14,117 cells) at about 23 cycles per second.
-The full design has about fifty times as many cells, so the smoke test on
-the full netlist should take hours. This is an estimate from the unit run,
-not a measurement.
+In the full design the first ECAM read is written into line 0 of the
+completion ring in cycle 534 and read in cycle 536. Column 0 of the macro
+returns the ID bytes, and columns 1 to 3, which hold the unused DWs of the
+line and check bits that depend on them, return unknown data, so the decoded
+word is unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Output bits unknown before reset
+     - Output bits known after reset
+   * - ``lrc_axi_in``
+     - 81,040
+     - 1,502 of 1,696
+     - 381, the rest exempt payload
+   * - ``lrc_dl_tx``
+     - 162,024
+     - 547 of 698
+     - 163, the rest exempt payload
+   * - ``lrc_tx_tl``
+     - 70,317
+     - 896 of 915
+     - 180, the rest exempt payload
+   * - ``lrc_rx_tl``
+     - 258,472
+     - 2,044 of 2,204
+     - 439, the rest exempt payload
+   * - ``lrc_tag_tracker``
+     - 328,546
+     - 1,032 of 1,056
+     - 524, the rest exempt payload
+   * - ``lrc_axi_out``
+     - 79,126
+     - 1,087 of 1,878
+     - 957, the rest exempt payload
+   * - ``lrc_dl_rx``
+     - 63,056
+     - 836 of 985
+     - all
+   * - ``lrc_order``
+     - 6,440
+     - 659 of 688
+     - 42, the rest exempt payload
+   * - ``lrc_err``
+     - 5,553
+     - 41 of 44
+     - all
+   * - ``lrc_regs``
+     - 14,160
+     - 1,980 of 2,334
+     - all
+   * - ``lrc_cfg``
+     - 5,089
+     - 491 of 2,327
+     - all
+
+Cost of the full design
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures are from ``make gate`` on a shared machine with eight cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Figure
+   * - Compile (``iverilog``)
+     - 155 s, 11.4 GB peak
+   * - Load of the 1.0 GB ``sim.vvp``
+     - about 100 s
+   * - Simulation
+     - 4.2 GB, about 1.9 cycles per second
+   * - ``reset_known``
+     - 217 cycles in 114 s
+   * - Whole run up to the failure in ``smoke``
+     - 10 min 53 s
+
+At 1.9 cycles per second a passing ``smoke`` of 1,967 cycles would take about
+17 minutes, so a whole run should take about 25 minutes. This is an estimate,
+because the run stopped at cycle 540 of ``smoke``.
