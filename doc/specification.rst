@@ -204,9 +204,7 @@ meets the beat in the check stage of ``lrc_rx_tl`` at no cost in cycles. The
 release that completes the last tag of a read that is the oldest of its AXI ID
 loads that read into the answer planner at once and reads its first ring line
 in the same cycle, so RVALID rises three cycles after the release. This holds
-for a read of any number of tags and whichever AXI ID completes first. The
-planner's other ring reads wait in a short queue, which the direct load passes
-while it is empty, so the queue adds no cycle to this path. A first
+for a read of any number of tags and whichever AXI ID completes first. A first
 beat that spans two ring lines takes one cycle more, because the ring is read
 one line at a time, and uses the spare. Any contention is outside the budget,
 including a completion whose tag is not the oldest of its AXI ID, another read

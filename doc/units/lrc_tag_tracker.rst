@@ -222,11 +222,8 @@ registered read.
      - flops, one bit per non-posted tag
      - write, may be re-issued after CRS, re-issued before
    * - request fields
-     - three register files, 256 by 45 bits (two ``fakeregfile_128x64`` each)
-     - kind, configuration flag, lower address, byte count, length and the piece shapes worked out at the take, one copy for each lookup
-   * - read engine fields
-     - two register files, 256 by 12 bits (flops behind the wrapper)
-     - configuration flag, first DW and length, one copy for each read engine query
+     - four register files, 256 by 45 bits (two ``fakeregfile_128x64`` each)
+     - kind, configuration flag, lower address, byte count, length and the piece shapes worked out at the take. Three copies serve the lookups and one the read engine
    * - release length
      - register file, 256 by 6 bits (flops behind the wrapper)
      - length, read by the release
@@ -237,14 +234,14 @@ registered read.
      - register file, 256 by 9 bits (flops behind the wrapper)
      - arrived DWs and status, read and written back by the release
    * - read status
-     - two register files, 256 by 3 bits (flops behind the wrapper)
-     - status, written with the progress, one copy for each read engine query
+     - register file, 256 by 3 bits (flops behind the wrapper)
+     - status, written with the progress and read by the read engine
    * - CRS retries
      - register file, 8 by 8 bits (flops behind the wrapper)
      - retries of each non-posted tag
    * - ring bases
-     - four register files, 256 by 13 bits (flops behind the wrapper)
-     - ring position of the first and of the second piece, a pair for each read engine query
+     - two register files, 256 by 13 bits (flops behind the wrapper)
+     - ring position of the first and of the second piece
    * - completion records
      - register file, 1,024 by 16 bits (eight ``fakeregfile_128x64``)
      - tag, life bit, length and drop mark, read at the head one cycle ahead
@@ -285,21 +282,14 @@ as follows.
    * - T + 3
      - R register, RVALID
 
-The read engine names the tags it may need in the next cycle, and gets every
-field registered. It asks for two tags at once: its current tag
-(``r_query_tag``) and the first tag of the ticket on offer (``r_offer_tag``).
-Both come from registers, and both are read. Whether the planner loads the
-offer is known only late in the cycle (``r_offer_select``), so that choice is
-registered and applied to the two answers behind their registers. No 256:1 read
-of the table therefore waits for the planner's decision, and the answer still
-arrives one cycle after the query.
-
-Changes to a queried tag in the same cycle come through bypass registers,
-because a register file returns the old row when a row is read and written
-together. The status of a tag released in the query cycle is taken from the
-second stage. Once the first beat of a tag is planned, the engine holds the
-tag's ring fields itself and asks for the next piece's tag. A tag that
-follows a one-beat tag of the same burst therefore waits one cycle.
+The read engine names the tag it will need in the next cycle (``r_query_tag``)
+and gets every field registered. Changes to that tag in the same cycle come
+through bypass registers, because a register file returns the old row when a
+row is read and written together. The status of a tag released in the query
+cycle is taken from the second stage. Once the first beat of a tag is planned, the
+engine holds the tag's ring fields itself and asks for the next piece's tag.
+A tag that follows a one-beat tag of the same burst therefore waits one
+cycle.
 
 The write engine needs the status of non-posted tags only. It keeps one bit
 per non-posted tag, set from the completing release.
@@ -439,11 +429,8 @@ free it there and lrc_axi_out can take it again before the planner passes it.
 
 A data beat needs the ring lines that hold the tag's DWs for that 64-byte half,
 one line or two. It enters the flight queue with its first line read, and the
-beat is rotated into place when its lines return. The planner's line reads wait
-in a two-entry queue for the ring, so the ring's ready (which follows the ring
-writes in lrc_rx_tl) reaches only that queue and no decision of the planner.
-The queue costs a planned beat one cycle before its read, and five beats at
-most are planned and not yet accepted on R, which keeps R at one beat per cycle. Tickets without tags (DECERR, SLVERR, all-ones, local
+beat is rotated into place when its lines return. Four beats at most are planned
+and not yet accepted on R. Tickets without tags (DECERR, SLVERR, all-ones, local
 configuration data) give their beats directly. Bursts longer than one tag are
 stitched in order. R never interleaves IDs, because beats leave in plan order
 and a ticket is planned to its last beat before the next one is loaded.
@@ -576,16 +563,14 @@ the walk in slot order, so the tags of a read start n cycles later when n
 pieces are walked ahead of it. Every piece belongs either to the walk or to the
 planner. The walk takes every real piece that the planner has not yet decided
 (it skips pieces before the planner's current one, and the current one once it
-has its first beat), and the planner treats a piece the walk has passed as
-timed out. It then answers SLVERR with all-ones
+has its first beat), and the planner treats a piece the walk has passed, or
+takes in the same cycle, as timed out. It then answers SLVERR with all-ones
 and sends nothing to the table, because the walked tag may already be free and
 taken again. A walk that finds itself behind the planner jumps to the
 planner's own piece and takes its tags from the planner (current and next
 tag), because a tag the planner has passed may be free and taken again by
 another read, which rewrites its link. For the same reason the planner waits
-while the walk sits on the planner's undecided piece, also in the cycle the
-walk takes it. The planner sees that piece as walked in the next cycle, so both
-of its walk inputs come from registers. The walk puts its tags
+while the walk sits on the planner's undecided piece. The walk puts its tags
 on the table's read timeout port from a register, and the planner waits a
 cycle when it wants the port at the same time. A walk that reaches a read
 whose pieces are not all taken asks lrc_axi_out to finish it with phantom
@@ -714,8 +699,7 @@ A direct load is taken when:
 - the planner is idle, or holds a ticket that has not started and is not
   ready,
 - no other slot is ready or in the ready pick, so oldest-ready order holds,
-- a beat credit is free, no planner read waits in the ring read queue, and
-  ``drain`` is low.
+- a beat credit is free and ``drain`` is low.
 
 .. list-table::
    :header-rows: 1
@@ -736,9 +720,7 @@ A direct load is taken when:
    * - r + 3
      - beat on R (RVALID)
 
-Both reads of a direct load go to the ring ahead of the queue: the first
-straight from the release, the second from the planner's registers in r + 1.
-A second read that the ring refuses in r + 1 is queued. A first beat that spans two ring lines reads its second line in r + 1 and
+A first beat that spans two ring lines reads its second line in r + 1 and
 reaches R in r + 4, one cycle over the tracker's budget, because the ring gives
 one line per read. The spare cycle of the receive budget covers it. A ring port that is busy in r delays the first read by a cycle.
 Every other case (a ticket that is not first of its ID, or meets another ready
@@ -836,18 +818,7 @@ Decisions and limits
   before the release.
 - The direct load decides from the release (tag to slot, slot flags, first
   beat lines) in the release cycle, next to the table's completion decision.
-  In the tracker's own run of ``make synth`` (``LRC_SYNTH_ONLY=lrc_tag_tracker``)
-  the path from ``cpl_release`` to ``cpl_ring_read`` misses 1.876 ns, and so
-  does the release's path into the ticket field read of the direct slot
-  (figures in ``doc/synthesis.rst``). Both run through the tag-to-slot and
-  slot reads of ``lrc_tag_order``. Meeting them needs the slot of the next release looked up
-  a cycle ahead, for example from the completion head that lrc_order holds
-  before it loads the release.
-- A data beat that is not the first beat of a direct load reads the ring one
-  cycle after it is planned, because the planner's reads are queued.
-- When the walk times out the planner's current piece, the planner answers it
-  one cycle later than it could, because it waits while the walk sits on the
-  piece and learns of the timeout from registers.
+  Its path into the ring read and the planner registers has not been timed.
 - A tag that follows a one-beat tag in the same burst waits one cycle for the
   table's registered answer.
 - Up to 64 read tickets and 32 write tickets are outstanding. lrc_axi_out then

@@ -234,8 +234,6 @@ module lrc_tag_table_formal
       .reissue_ready    (1'b1),
       .reissue_tag      (reissue_tag),
       .r_query_tag      ('0),
-      .r_offer_tag      ('0),
-      .r_offer_select   (1'b0),
       .r_complete       (),
       .r_status         (),
       .r_is_config      (),

@@ -118,16 +118,14 @@ module lrc_tag_order_expiry
   assign walk_next = !walk_active || walk_end || (retire_valid && retire_slot == walk_slot);
   assign walk_abandon = walk_active && !walk_taken && !all_taken[walk_slot];
 
-  // The planner waits while the walk sits on its undecided piece, so that it
-  // never decides a piece from a link the walk may have seen rewritten. A
-  // piece that the walk times out there is seen as walked in the next cycle,
-  // once the walk has moved past it. Both signals come from registers only,
-  // because the planner's decisions and the ring read wait for them.
   assign busy_walked = busy_valid && (walked[busy_slot] ||
-                       (walk_active && walk_slot == busy_slot && busy_piece < walk_index));
+                       (walk_active && walk_slot == busy_slot &&
+                        (busy_piece < walk_index || (walk_act && busy_piece == walk_index))));
 
+  // The planner waits while the walk sits on its piece, so that it never
+  // decides a piece from a link the walk may have seen rewritten.
   assign busy_walk_wait = busy_valid && walk_active && walk_slot == busy_slot &&
-                          busy_piece == walk_index && !busy_decided;
+                          busy_piece == walk_index && !walk_act && !busy_decided;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

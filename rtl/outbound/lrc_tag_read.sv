@@ -27,10 +27,8 @@ module lrc_tag_read
     input  logic         [TAG_INDEX_BITS-1:0] complete_tag,
     input  logic                              release_valid,    // a release is taken
     input  cpl_release_t                      release_info,
-    // tag state, registered one cycle after the query
+    // tag state, registered one cycle after query_tag
     output logic         [TAG_INDEX_BITS-1:0] query_tag,
-    output logic         [TAG_INDEX_BITS-1:0] query_offer_tag,
-    output logic                              query_offer,
     input  logic                              tag_complete,
     input  logic         [               2:0] tag_status,
     input  logic                              tag_is_config,
@@ -59,7 +57,7 @@ module lrc_tag_read
     output logic                              idle
 );
 
-  localparam int unsigned CREDITS = 5;
+  localparam int unsigned CREDITS = 4;
   localparam int unsigned TICKETS = 64;
   localparam int unsigned SLOT_BITS = $clog2(TICKETS);
 
@@ -173,12 +171,6 @@ module lrc_tag_read
   // ===========================================================================
   // PLANNER
   // ===========================================================================
-  line_read_t                      plan_read;
-  line_read_t                      direct_read;
-  line_read_t                      second_read;
-  logic                            queue_room;
-  logic                            queue_valid;
-  logic       [               8:0] queue_line;
   logic                            plan_timeout_valid;
   logic       [TAG_INDEX_BITS-1:0] plan_timeout_tag;
   logic                            plan_abandon;
@@ -232,8 +224,6 @@ module lrc_tag_read
       .retire_valid       (retire_valid),
       .abandon            (plan_abandon),
       .query_tag          (query_tag),
-      .query_offer_tag    (query_offer_tag),
-      .query_offer        (query_offer),
       .tag_complete       (tag_complete),
       .tag_status         (tag_status),
       .tag_is_config      (tag_is_config),
@@ -245,11 +235,7 @@ module lrc_tag_read
       .timeout_busy       (walk_timeout_valid),
       .timeout_valid      (plan_timeout_valid),
       .timeout_tag        (plan_timeout_tag),
-      .ring_read          (plan_read),
-      .ring_room          (queue_room),
-      .ring_idle          (!queue_valid),
-      .direct_read        (direct_read),
-      .second_read        (second_read),
+      .ring_read          (ring_read),
       .ring_read_ready    (ring_read_ready),
       .credit_free        (credit_free),
       .ring_fail          (ring_fail),
@@ -262,45 +248,6 @@ module lrc_tag_read
   assign timeout_valid = walk_timeout_valid || plan_timeout_valid;
   assign timeout_tag   = walk_timeout_valid ? walk_timeout_tag : plan_timeout_tag;
   assign abandon       = plan_abandon || walk_abandon;
-
-  // ===========================================================================
-  // RING READS
-  // ===========================================================================
-  // The planner's reads wait here for the ring, and the direct reads go first.
-  // A second line that the ring refuses is queued like a planner read.
-  logic second_left;
-
-  assign second_left = second_read.valid && !ring_read_ready;
-
-  lrc_fifo #(
-      .T    (logic [8:0]),
-      .DEPTH(2)
-  ) u_ring_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (plan_read.valid || second_left),
-      .in_ready (queue_room),
-      .in_data  (second_read.valid ? second_read.line : plan_read.line),
-      .out_valid(queue_valid),
-      .out_ready(ring_read_ready && !direct_read.valid && !second_read.valid),
-      .out_data (queue_line),
-      // verilator lint_off PINCONNECTEMPTY
-      // the fill level is not needed
-      .count    ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
-  always_comb begin
-    ring_read.valid = (second_read.valid || queue_valid) || direct_read.valid;
-    if (direct_read.valid) begin
-      ring_read.line = direct_read.line;
-    end else if (second_read.valid) begin
-      ring_read.line = second_read.line;
-    end else begin
-      ring_read.line = queue_line;
-    end
-  end
 
   // ===========================================================================
   // R OUTPUT
@@ -345,12 +292,6 @@ module lrc_tag_read
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(walk_timeout_valid && plan_timeout_valid));
-
-  // the direct reads find the queue empty and never meet a planner read
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      (direct_read.valid || second_read.valid) |-> !queue_valid && !plan_read.valid);
-
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) second_left |-> queue_room);
 `endif
 
 endmodule

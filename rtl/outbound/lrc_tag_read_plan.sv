@@ -52,10 +52,8 @@ module lrc_tag_read_plan
     output logic                              pass_valid,
     output logic                              retire_valid,
     output logic                              abandon,
-    // tag state, registered one cycle after the query
+    // tag state, registered one cycle after query_tag
     output logic         [TAG_INDEX_BITS-1:0] query_tag,
-    output logic         [TAG_INDEX_BITS-1:0] query_offer_tag,
-    output logic                              query_offer,          // late, the offer is loaded
     input  logic                              tag_complete,
     input  logic         [               2:0] tag_status,
     input  logic                              tag_is_config,
@@ -68,11 +66,7 @@ module lrc_tag_read_plan
     output logic                              timeout_valid,
     output logic         [TAG_INDEX_BITS-1:0] timeout_tag,
     // ring reads and planned beats
-    output line_read_t                        ring_read,            // into the ring read queue
-    input  logic                              ring_room,
-    input  logic                              ring_idle,            // no read queued
-    output line_read_t                        direct_read,          // straight to the ring
-    output line_read_t                        second_read,          // straight to the ring
+    output line_read_t                        ring_read,
     input  logic                              ring_read_ready,
     input  logic                              credit_free,
     input  logic                              ring_fail,
@@ -123,7 +117,6 @@ module lrc_tag_read_plan
   // A direct load reads the first ring line in the release cycle. The ticket
   // fields come from the register file one cycle later (direct_fill), and the
   // tag's ring fields from the table one cycle after that (held_pending).
-  logic                direct_room;
   logic                direct_want;
   logic                direct_fill;
   logic                first_issued;  // first line of the current beat already read
@@ -148,12 +141,10 @@ module lrc_tag_read_plan
   assign parked_ready = busy_ready || req_expired || req_failed || drain_active;
   assign go = started || parked_ready;
   assign switch_req = req_valid && !started && !parked_ready && offer_ready;
-  // The release terms arrive last, so they are applied last.
-  assign direct_room = (!req_valid || (!started && !parked_ready)) && credit_free && ring_idle &&
-                       !drain_active;
-  assign direct_want = direct_room && direct_valid;
+  assign direct_want  = direct_valid && (!req_valid || (!started && !parked_ready)) && credit_free &&
+                        !drain_active;
   assign direct_take = direct_want;
-  assign load = (offer_valid && (!req_valid || (planned && last_beat) || switch_req)) && !direct_take;
+  assign load = offer_valid && !direct_take && (!req_valid || (planned && last_beat) || switch_req);
 
   always_comb begin
     beat_bytes   = 13'd1 << req_now.size;
@@ -193,18 +184,15 @@ module lrc_tag_read_plan
   // The table registers its answers, so it is asked one cycle ahead: for the
   // tag about to become current, or for the next piece's tag once the current
   // one has started and its fields are held here. A tag that follows a
-  // one-beat tag waits one cycle for its answer. The first tag of the offer
-  // is asked in parallel and chosen by load behind the table's registers,
-  // because load settles too late to address a 256:1 read.
+  // one-beat tag waits one cycle for its answer.
   logic                       query_valid;
-  logic                       query_offer_q;
-  logic  [TAG_INDEX_BITS-1:0] queried_current;
-  logic  [TAG_INDEX_BITS-1:0] queried_offer;
   logic  [TAG_INDEX_BITS-1:0] queried_tag;
   logic                       fields_valid;
 
   always_comb begin
-    if (!cur_valid) begin
+    if (load) begin
+      query_tag = offer_first_tag;
+    end else if (!cur_valid) begin
       query_tag = (piece_index == '0) ? busy_first_tag : link_to;
     end else if (tag_active && look_valid && !held_pending) begin
       query_tag = look_tag;
@@ -213,24 +201,16 @@ module lrc_tag_read_plan
     end
   end
 
-  assign query_offer_tag = offer_first_tag;
-  assign query_offer     = load;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      query_valid     <= 1'b0;
-      query_offer_q   <= 1'b0;
-      queried_current <= '0;
-      queried_offer   <= '0;
+      query_valid <= 1'b0;
+      queried_tag <= '0;
     end else begin
-      query_valid     <= 1'b1;
-      query_offer_q   <= load;
-      queried_current <= query_tag;
-      queried_offer   <= query_offer_tag;
+      query_valid <= 1'b1;
+      queried_tag <= query_tag;
     end
   end
 
-  assign queried_tag  = query_offer_q ? queried_offer : queried_current;
   assign fields_valid = query_valid && queried_tag == cur_tag;
 
   // A piece timed out by the walker answers SLVERR without touching the
@@ -328,33 +308,30 @@ module lrc_tag_read_plan
                     (req_now.answer != ANSWER_TAGS || mode != MODE_WAIT);
 
   // A beat enters the flight queue with its first ring read, so its data
-  // never arrives ahead of it even when the second read waits. Reads of the
-  // planner go through a queue, so that the ring's ready reaches no decision
-  // here. A direct load reads its first line straight from the release, and
-  // the second line of that beat straight from registers in the next cycle.
-  // Both take the ring only while the queue is empty, which keeps the data
-  // in plan order.
-  assign direct_read.valid = direct_want;
-  assign direct_read.line = direct_lines.line;
-  assign second_read.valid = direct_fill && first_issued && direct_held.two_lines;
-  assign second_read.line = direct_held.line + 9'd1;
-
+  // never arrives ahead of it even when the second read waits.
   always_comb begin
     ring_issue      = 1'b0;
     ring_read.valid = 1'b0;
-    ring_read.line  = second_pending ? lines.line + 9'd1 : lines.line;
+    ring_read.line  = lines.line;
     planned         = 1'b0;
     plan_push       = 1'b0;
-    if (can_plan) begin
+    if (direct_want) begin
+      ring_read.valid = 1'b1;
+      ring_read.line  = direct_lines.line;
+    end else if (can_plan) begin
       if (req_now.answer == ANSWER_TAGS && mode == MODE_DATA) begin
         if (first_issued) begin
-          planned   = 1'b1;
-          plan_push = 1'b1;
+          ring_read.valid = lines.two_lines;
+          ring_read.line  = lines.line + 9'd1;
+          ring_issue      = lines.two_lines && ring_read_ready;
+          planned         = !lines.two_lines || ring_read_ready;
+          plan_push       = 1'b1;
         end else begin
           ring_read.valid = 1'b1;
-          ring_issue      = ring_room;
-          planned         = ring_room && (second_pending || !lines.two_lines);
-          plan_push       = ring_room && !second_pending;
+          ring_read.line  = second_pending ? lines.line + 9'd1 : lines.line;
+          ring_issue      = ring_read_ready;
+          planned         = ring_read_ready && (second_pending || !lines.two_lines);
+          plan_push       = ring_read_ready && !second_pending;
         end
       end else begin
         planned   = 1'b1;

@@ -42,8 +42,6 @@ module lrc_tag_table
     output logic         [TAG_INDEX_BITS-1:0] reissue_tag,
     // tag state for the answer engines
     input  logic         [TAG_INDEX_BITS-1:0] r_query_tag,
-    input  logic         [TAG_INDEX_BITS-1:0] r_offer_tag,
-    input  logic                              r_offer_select,   // late in the cycle
     output logic                              r_complete,
     output logic         [               2:0] r_status,
     output logic                              r_is_config,
@@ -292,12 +290,6 @@ module lrc_tag_table
   assign reissue_valid  = reissue_held;
 
   // SECOND STAGE
-  localparam int unsigned QUERIES = 2;
-
-  tag_t [QUERIES-1:0] query_tag;  // current tag and offered tag of the read engine
-  logic [QUERIES-1:0] query_released;
-  logic               offer_q;  // the offer's answer is wanted
-
   logic                     record_push;
   tag_t                     record_tag;
   logic                     record_life;
@@ -351,9 +343,8 @@ module lrc_tag_table
       .retry_update    (retry_update),
       .retry_tag       (retry_tag),
       .retry_left      (retry_still_left),
-      .query_tag       (query_tag),
-      .query_released  (query_released),
-      .query_offer     (offer_q),
+      .r_query_tag     (r_query_tag),
+      .r_query_released(released[r_query_tag]),
       .r_status        (r_status),
       .err             (err)
   );
@@ -416,7 +407,6 @@ module lrc_tag_table
   logic [   FREE_SLOTS-1:0] slot_free;
   tag_t [   FREE_SLOTS-1:0] end_tag;
   logic [              3:0] slot_quarantine;
-  logic                     sent_freed;  // the sent tag ends this cycle
   logic [RING_PTR_BITS-1:0] returned_dw;
   logic [RING_PTR_BITS-1:0] returned_q;  // returns count a cycle late, which only holds tags back
   logic [RING_PTR_BITS-1:0] reserved_add;
@@ -445,17 +435,6 @@ module lrc_tag_table
     slot_free[4] = rel_accept && quarantined[rel_tag] && rel_completes;
     end_tag[5]   = cancel_tag;
     slot_free[5] = cancel_ok;
-  end
-
-  // The sent tag's own check compares the slots directly instead of reading
-  // free_now, because an answer's consume reaches the slots late.
-  always_comb begin
-    sent_freed = 1'b0;
-    for (int f = 0; f < FREE_SLOTS; f++) begin
-      if (slot_free[f] && end_tag[f] == sent_tag) begin
-        sent_freed = 1'b1;
-      end
-    end
   end
 
   always_comb begin
@@ -604,14 +583,14 @@ module lrc_tag_table
         end
       end
       // sent after the timeout: the completion may still come
-      if (np_sent_valid && expired[sent_tag] && !sent_freed) begin
+      if (np_sent_valid && expired[sent_tag] && !free_now[sent_tag]) begin
         expired[sent_tag]     <= 1'b0;
         quarantined[sent_tag] <= 1'b1;
       end
 
       quarantine_count <= quarantine_count + (TAG_INDEX_BITS + 1)'($countones(
           slot_quarantine
-      )) + (TAG_INDEX_BITS + 1)'(np_sent_valid && expired[sent_tag] && !sent_freed) -
+      )) + (TAG_INDEX_BITS + 1)'(np_sent_valid && expired[sent_tag] && !free_now[sent_tag]) -
           (TAG_INDEX_BITS + 1)'(rel_accept && quarantined[rel_tag] && rel_completes);
       reserved_dw <= reserved_dw + reserved_add - returned_q;
       returned_q <= returned_dw;
@@ -630,143 +609,107 @@ module lrc_tag_table
   // ===========================================================================
   // QUERIES
   // ===========================================================================
-  // The read engine names two tags a cycle ahead, its current one and the
-  // first tag of the offered ticket, and says late in the cycle which answer
-  // it wants. Both are read and registered, and the choice is applied behind
-  // the registers, so that no 256:1 read waits for the planner's decision.
-  // Changes made to a queried tag in the same cycle come through bypass
-  // registers, because the register files return the old row then.
-  typedef struct packed {
-    logic       is_config;
-    logic [4:0] first_dw;
-    logic [5:0] length;
-  } query_fields_t;
+  // The read engine names its tag one cycle ahead, and every answer is
+  // registered. Changes made to that tag in the same cycle come through
+  // bypass registers, because the register files return the old row then.
+  logic           [12:0] base0_read;
+  logic           [12:0] base1_read;
+  logic                  base0_write;
+  logic                  base1_write;
+  logic                  base0_hit;
+  logic                  base1_hit;
+  logic           [12:0] base_bypass;
+  logic                  complete_q;
+  logic                  complete_hit;
+  logic                  split_q;
+  logic                  split_hit;
+  logic                  take_hit;
+  // verilator lint_off UNUSEDSIGNAL
+  // The read engine needs only some of the request fields.
+  tag_fields_t           r_fields;
+  // verilator lint_on UNUSEDSIGNAL
 
-  logic          [QUERIES-1:0]       complete_q;
-  logic          [QUERIES-1:0]       split_q;
-  logic          [QUERIES-1:0]       complete_hit;
-  logic          [QUERIES-1:0]       split_hit;
-  logic          [QUERIES-1:0]       take_hit;
-  logic          [QUERIES-1:0]       base0_hit;
-  logic          [QUERIES-1:0]       base1_hit;
-  logic          [QUERIES-1:0]       answer_complete;
-  logic          [QUERIES-1:0]       answer_split;
-  logic          [QUERIES-1:0][12:0] answer_base0;
-  logic          [QUERIES-1:0][12:0] answer_base1;
-  query_fields_t [QUERIES-1:0]       answer_fields;
-  query_fields_t                     write_fields;
-  logic                              base0_write;
-  logic                              base1_write;
-  logic          [         12:0]     base_bypass;
+  assign base0_write = rel_accept && !rel_crs_retry && !rel_second && !flush;
+  assign base1_write = rel_accept && !rel_crs_retry && rel_second && !flush;
 
-  assign query_tag[0] = r_query_tag;
-  assign query_tag[1] = r_offer_tag;
-  assign base0_write  = rel_accept && !rel_crs_retry && !rel_second && !flush;
-  assign base1_write  = rel_accept && !rel_crs_retry && rel_second && !flush;
-  assign write_fields = '{
-          is_config: take_fields.is_config,
-          first_dw: take_fields.lower[6:2],
-          length: take_fields.length
-      };
+  lrc_regfile #(
+      .WIDTH(13),
+      .DEPTH(NUM_TAGS)
+  ) u_base0 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (base0_write),
+      .write_addr(rel_tag),
+      .write_data(rel_base),
+      .read      (1'b1),
+      .read_addr (r_query_tag),
+      .read_data (base0_read)
+  );
 
-  for (genvar q = 0; q < QUERIES; q++) begin : g_query
-    logic [12:0] base0_read;
-    logic [12:0] base1_read;
+  lrc_regfile #(
+      .WIDTH(13),
+      .DEPTH(NUM_TAGS)
+  ) u_base1 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (base1_write),
+      .write_addr(rel_tag),
+      .write_data(rel_base),
+      .read      (1'b1),
+      .read_addr (r_query_tag),
+      .read_data (base1_read)
+  );
 
-    assign query_released[q] = released[query_tag[q]];
-
-    lrc_regfile #(
-        .WIDTH(13),
-        .DEPTH(NUM_TAGS)
-    ) u_base0 (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .write     (base0_write),
-        .write_addr(rel_tag),
-        .write_data(rel_base),
-        .read      (1'b1),
-        .read_addr (query_tag[q]),
-        .read_data (base0_read)
-    );
-
-    lrc_regfile #(
-        .WIDTH(13),
-        .DEPTH(NUM_TAGS)
-    ) u_base1 (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .write     (base1_write),
-        .write_addr(rel_tag),
-        .write_data(rel_base),
-        .read      (1'b1),
-        .read_addr (query_tag[q]),
-        .read_data (base1_read)
-    );
-
-    lrc_regfile #(
-        .WIDTH($bits(query_fields_t)),
-        .DEPTH(NUM_TAGS)
-    ) u_fields (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .write     (take),
-        .write_addr(take_tag),
-        .write_data(write_fields),
-        .read      (1'b1),
-        .read_addr (query_tag[q]),
-        .read_data (answer_fields[q])
-    );
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        complete_q[q]   <= 1'b0;
-        split_q[q]      <= 1'b0;
-        complete_hit[q] <= 1'b0;
-        split_hit[q]    <= 1'b0;
-        take_hit[q]     <= 1'b0;
-        base0_hit[q]    <= 1'b0;
-        base1_hit[q]    <= 1'b0;
-      end else begin
-        complete_q[q]   <= complete[query_tag[q]];
-        split_q[q]      <= split[query_tag[q]];
-        complete_hit[q] <= rel_accept && rel_completes && rel_tag == query_tag[q];
-        split_hit[q]    <= base1_write && rel_tag == query_tag[q];
-        take_hit[q]     <= take && take_tag == query_tag[q];
-        base0_hit[q]    <= base0_write && rel_tag == query_tag[q];
-        base1_hit[q]    <= base1_write && rel_tag == query_tag[q];
-        if (flush) begin
-          complete_q[q]   <= 1'b0;
-          complete_hit[q] <= 1'b0;
-          split_hit[q]    <= 1'b0;
-          take_hit[q]     <= 1'b0;
-        end
-      end
-    end
-
-    // A take and a release of one tag never meet in a cycle.
-    assign answer_complete[q] = complete_hit[q] || (complete_q[q] && !take_hit[q]);
-    assign answer_split[q]    = split_hit[q] || (split_q[q] && !take_hit[q]);
-    assign answer_base0[q]    = base0_hit[q] ? base_bypass : base0_read;
-    assign answer_base1[q]    = base1_hit[q] ? base_bypass : base1_read;
-  end
+  lrc_regfile #(
+      .WIDTH($bits(tag_fields_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_fields (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (take),
+      .write_addr(take_tag),
+      .write_data(take_fields),
+      .read      (1'b1),
+      .read_addr (r_query_tag),
+      .read_data (r_fields)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offer_q     <= 1'b0;
-      base_bypass <= '0;
+      complete_q   <= 1'b0;
+      split_q      <= 1'b0;
+      complete_hit <= 1'b0;
+      split_hit    <= 1'b0;
+      take_hit     <= 1'b0;
+      base0_hit    <= 1'b0;
+      base1_hit    <= 1'b0;
+      base_bypass  <= '0;
     end else begin
-      offer_q     <= r_offer_select;
-      base_bypass <= rel_base;
+      complete_q   <= complete[r_query_tag];
+      split_q      <= split[r_query_tag];
+      complete_hit <= rel_accept && rel_completes && rel_tag == r_query_tag;
+      split_hit    <= base1_write && rel_tag == r_query_tag;
+      take_hit     <= take && take_tag == r_query_tag;
+      base0_hit    <= base0_write && rel_tag == r_query_tag;
+      base1_hit    <= base1_write && rel_tag == r_query_tag;
+      base_bypass  <= rel_base;
+      if (flush) begin
+        complete_q   <= 1'b0;
+        complete_hit <= 1'b0;
+        split_hit    <= 1'b0;
+        take_hit     <= 1'b0;
+      end
     end
   end
 
-  assign r_complete  = answer_complete[offer_q];
-  assign r_split     = answer_split[offer_q];
-  assign r_base0     = answer_base0[offer_q];
-  assign r_base1     = answer_base1[offer_q];
-  assign r_is_config = answer_fields[offer_q].is_config;
-  assign r_first_dw  = answer_fields[offer_q].first_dw;
-  assign r_length    = answer_fields[offer_q].length;
+  // A take and a release of one tag never meet in a cycle.
+  assign r_complete  = complete_hit || (complete_q && !take_hit);
+  assign r_split     = split_hit || (split_q && !take_hit);
+  assign r_base0     = base0_hit ? base_bypass : base0_read;
+  assign r_base1     = base1_hit ? base_bypass : base1_read;
+  assign r_is_config = r_fields.is_config;
+  assign r_first_dw  = r_fields.lower[6:2];
+  assign r_length    = r_fields.length;
   assign b_complete  = complete[b_query_tag];
 
   // ===========================================================================

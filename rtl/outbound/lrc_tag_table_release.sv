@@ -51,10 +51,9 @@ module lrc_tag_table_release
     output logic                              retry_update,
     output logic         [TAG_INDEX_BITS-1:0] retry_tag,
     output logic                              retry_left,
-    // status for the read engine, current and offered tag
-    input  logic         [1:0][TAG_INDEX_BITS-1:0] query_tag,
-    input  logic         [               1:0] query_released,
-    input  logic                              query_offer,      // registered choice
+    // status for the read engine
+    input  logic         [TAG_INDEX_BITS-1:0] r_query_tag,
+    input  logic                              r_query_released,
     output logic         [               2:0] r_status,
     output err_report_t                       err
 );
@@ -147,6 +146,7 @@ module lrc_tag_table_release
   logic        progress_write;
   logic [7:0]  retries_read;
   logic [7:0]  retries_new;
+  logic [2:0]  status_read;
 
   lrc_regfile #(
       .WIDTH(6),
@@ -188,6 +188,20 @@ module lrc_tag_table_release
       .read      (rel_take),
       .read_addr (rel_tag),
       .read_data (progress_read)
+  );
+
+  lrc_regfile #(
+      .WIDTH(3),
+      .DEPTH(NUM_TAGS)
+  ) u_status (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (progress_write),
+      .write_addr(staged.tag),
+      .write_data(progress_new.status),
+      .read      (1'b1),
+      .read_addr (r_query_tag),
+      .read_data (status_read)
   );
 
   lrc_regfile #(
@@ -266,70 +280,43 @@ module lrc_tag_table_release
   // ===========================================================================
   // READ ENGINE STATUS
   // ===========================================================================
-  // Each answer is registered like the other tag state, and a release of
-  // the queried tag in the query cycle is merged in this stage.
-  logic [1:0][2:0] answer_status;
-  logic [2:0]      query_status;
+  // The answer is registered like the other tag state, and a release of the
+  // queried tag in the query cycle is merged in this stage.
+  logic       query_take;
+  logic       query_release;
+  logic       query_write;
+  logic       query_released;
+  logic [2:0] query_status;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      query_status <= CPL_SC;
+      query_take     <= 1'b0;
+      query_release  <= 1'b0;
+      query_write    <= 1'b0;
+      query_released <= 1'b0;
+      query_status   <= CPL_SC;
     end else begin
-      query_status <= progress_new.status;
+      query_take     <= take && take_tag == r_query_tag && !flush;
+      query_release  <= rel_accept && !rel_crs_retry && rel_tag == r_query_tag && !flush;
+      query_write    <= progress_write && staged.tag == r_query_tag && !flush;
+      query_released <= r_query_released && !flush;
+      query_status   <= progress_new.status;
     end
   end
 
-  for (genvar q = 0; q < 2; q++) begin : g_query
-    logic       query_take;
-    logic       query_release;
-    logic       query_write;
-    logic       query_was_released;
-    logic [2:0] status_read;
-
-    lrc_regfile #(
-        .WIDTH(3),
-        .DEPTH(NUM_TAGS)
-    ) u_status (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .write     (progress_write),
-        .write_addr(staged.tag),
-        .write_data(progress_new.status),
-        .read      (1'b1),
-        .read_addr (query_tag[q]),
-        .read_data (status_read)
-    );
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        query_take         <= 1'b0;
-        query_release      <= 1'b0;
-        query_write        <= 1'b0;
-        query_was_released <= 1'b0;
-      end else begin
-        query_take         <= take && take_tag == query_tag[q] && !flush;
-        query_release      <= rel_accept && !rel_crs_retry && rel_tag == query_tag[q] && !flush;
-        query_write        <= progress_write && staged.tag == query_tag[q] && !flush;
-        query_was_released <= query_released[q] && !flush;
-      end
-    end
-
-    always_comb begin
-      if (query_take) begin
-        answer_status[q] = CPL_SC;
-      end else if (query_release) begin
-        answer_status[q] = progress_new.status;
-      end else if (!query_was_released) begin
-        answer_status[q] = CPL_SC;
-      end else if (query_write) begin
-        answer_status[q] = query_status;
-      end else begin
-        answer_status[q] = status_read;
-      end
+  always_comb begin
+    if (query_take) begin
+      r_status = CPL_SC;
+    end else if (query_release) begin
+      r_status = progress_new.status;
+    end else if (!query_released) begin
+      r_status = CPL_SC;
+    end else if (query_write) begin
+      r_status = query_status;
+    end else begin
+      r_status = status_read;
     end
   end
-
-  assign r_status = answer_status[query_offer];
 
   // ===========================================================================
   // ERRORS

@@ -121,8 +121,6 @@ module lrc_tag_tracker
   // TAG TABLE
   // ===========================================================================
   logic        [TAG_INDEX_BITS-1:0] r_query_tag;
-  logic        [TAG_INDEX_BITS-1:0] r_offer_tag;
-  logic                             r_offer_select;
   logic                             r_complete;
   logic        [               2:0] r_status;
   logic                             r_is_config;
@@ -183,8 +181,6 @@ module lrc_tag_tracker
       .reissue_ready    (reissue_ready),
       .reissue_tag      (reissue_tag),
       .r_query_tag      (r_query_tag),
-      .r_offer_tag      (r_offer_tag),
-      .r_offer_select   (r_offer_select),
       .r_complete       (r_complete),
       .r_status         (r_status),
       .r_is_config      (r_is_config),
@@ -249,8 +245,6 @@ module lrc_tag_tracker
       .release_valid  (cpl_release_valid && cpl_release_ready),
       .release_info   (cpl_release),
       .query_tag      (r_query_tag),
-      .query_offer_tag(r_offer_tag),
-      .query_offer    (r_offer_select),
       .tag_complete   (r_complete),
       .tag_status     (r_status),
       .tag_is_config  (r_is_config),
