@@ -423,15 +423,15 @@ one version, and the full design has not been timed with them.
      - Result
      - Change
    * - ``lrc_tag_tracker``
-     - 425,369
-     - -1,002.8
-     - -38.8
+     - 346,817
+     - -1,440.9
+     - -534.1
      - missed
-     - The tag table is read for the planner's current tag and for the
-       offered first tag in parallel, and the registered load decision picks
-       the answer. The walk hands over to the planner from registers, and the
-       planner's ring reads wait in a two-entry queue. The read pick keeps the
-       two oldest ready reads while an offer waits.
+     - The read pick keeps the two oldest ready reads while an offer waits,
+       and same-ID chains queue behind their head. The worst register path
+       still runs from the expiry walk through the planner's query tag into
+       the tag table, and the worst port path from ``cpl_release`` to
+       ``cpl_ring_read``.
    * - ``lrc_order``
      - 6,061
      - -89.6
@@ -485,6 +485,15 @@ one version, and the full design has not been timed with them.
      - 1,113.7
      - met
      - The APB request is registered before bridge registers are decoded.
+
+A second attempt on the tracker read the tag table for the planner's current
+tag and for the offered first tag in parallel, handed the expiry walk over to
+the planner from registers and queued the planner's ring reads. Its own run
+(425,369 cells, 25 minutes, merged with the pick change) reached -38.8 ps
+register to register and -1,002.8 ps at the ports, but with it a burst
+contained half way finished with OKAY beats, ring data reached the R stage
+for a beat that was not at its head, and a timeout storm answered later. It
+was taken back, and the row above is the tracker without it.
 
 Worst paths
 -----------
@@ -658,10 +667,9 @@ what became of them:
      - AR through its own decode stage, next piece worked out a cycle ahead
    * - ``lrc_tag_tracker`` answer planner and release into the tag table
      - no figure (run not finished)
-     - -38.8 ps register to register
-     - Hierarchy kept in synthesis, multi-bit tag fields in register files,
-       table read for two query tags in parallel, walk hand-over from
-       registers. Still missed (KI-29)
+     - -534.1 ps register to register
+     - Hierarchy kept in synthesis, multi-bit tag fields in register files.
+       Still missed (KI-29)
 
 ``lrc_rx_tl`` maps to 257,629 cells, down from 270,760. Its ten largest
 contributors, counted in generic gates before ABC with the hierarchy kept,

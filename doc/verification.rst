@@ -884,23 +884,25 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        The Verilator runs of the same properties, the buffer assertions and
        the unit tests (``test_drain_cut_without_link_reset``) cover the rest.
    * - KI-29
-     - ``lrc_tag_tracker`` misses 1.876 ns by 38.8 ps register to register (42
-       levels, from the tag-to-slot table of ``lrc_tag_order`` to its ticket
-       field read) and by 1,002.8 ps at its ports (``cpl_release`` to
-       ``cpl_ring_read``) in its own run (``LRC_SYNTH_ONLY=lrc_tag_tracker
-       make synth``). In the full design of the ``make synth`` run of one
-       version, before this rework, the worst path runs from ``cpl_release``
-       of ``lrc_order`` into the tag table (-1,057.9 ps, 67 levels).
+     - ``lrc_tag_tracker`` misses 1.876 ns by 534.1 ps register to register
+       (from the expiry walk of ``lrc_tag_order_expiry`` through the answer
+       planner's query tag into the 256-to-1 reads of the tag table) and by
+       1,440.9 ps at its ports (``cpl_release`` to ``cpl_ring_read``) in its
+       own run (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``). In the full
+       design of the ``make synth`` run of one version the worst path runs
+       from ``cpl_release`` of ``lrc_order`` into the tag table (-1,057.9 ps,
+       67 levels).
      - target miss
-     - The register paths of the answer planner, the expiry walk and the pick
-       now meet or nearly so (the table is read for two query tags in parallel
-       and the walk hands over from registers). What is left runs through the
-       direct load of a release: the tag-to-slot lookup of ``lrc_tag_order``
-       (256 to 1) and the slot reads that decide the load, in the release
-       cycle. Looking up the slot of the next release a cycle ahead, from the
-       completion head that ``lrc_order`` holds, would close it. The tracker
-       is synthesized with its hierarchy kept (``SYNTH_HIERARCHICAL``) in
-       about 20 minutes.
+     - The planner forms ``r_query_tag`` in the cycle from its slot, the walk
+       or the release, as the 3-cycle release to RVALID path asks, and the
+       direct load decides in the release cycle through the tag-to-slot lookup
+       of ``lrc_tag_order``. A second attempt (table read for two query tags
+       in parallel, walk hand-over from registers, queued planner ring reads)
+       reached -38.8 ps and -1,002.8 ps, but broke containment of a half-sent
+       burst and the beat order at the R stage, and was taken back. Looking up
+       the slot of the next release a cycle ahead, from the completion head
+       that ``lrc_order`` holds, would take the port path off the release
+       cycle.
    * - KI-30
      - Two unit port paths and one cross-unit loop miss 1.876 ns in their
        units' own runs under the SDC's port budgets (``LRC_SYNTH_ONLY``).
@@ -975,13 +977,12 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - allowed
      - The error is a one-cycle pulse per beat.
    * - KI-45
-     - The direct load from a release decides in ``lrc_tag_order`` in the
-       release cycle, and its paths are the failing port paths of KI-29. The
-       field-read and bypass paths of the pick in ``lrc_tag_order`` start at
-       the walk and the release.
+     - The expiry walk, the direct load from a release and the field-read and
+       bypass paths of the read pick in ``lrc_tag_order`` are on the failing
+       paths of KI-29.
      - target miss
-     - See KI-29. The same-ID hand-over and the registered pick of the read
-       order are timed in the tracker runs.
+     - See KI-29. The same-ID hand-over and the registered pick are timed in
+       the tracker run.
    * - KI-46
      - In a timeout storm that mixes reads answered with data and reads that
        time out, reads are answered past the programmed timeout plus 64 cycles
