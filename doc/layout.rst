@@ -248,6 +248,20 @@ here.
      - Time (min)
      - Memory (GB)
      - Result
+   * - ``lrc_regs``
+     - 39,207
+     - 3,961.6
+     - 24.4
+     - 0.0
+     - 0.0
+     - -117.9
+     - 345.9
+     - 20.1
+     - 0
+     - 0
+     - 93
+     - 12.6
+     - FAILED (hold at BC, ports only)
    * - ``lrc_cfg``
      - 6,526
      - 664.4
@@ -318,13 +332,14 @@ Runs
 - ``lrc_regs``, resumed after placement with the move fixed: stopped by hand
   early in setup repair after the clock tree, to give the machine to the
   smaller units first.
-- ``lrc_regs`` on this version, with the APB request registered: in detailed
-  routing when these notes were written. Setup is met after the clock tree
-  and after global routing (worst slack 10.6 ps at WC, TNS 0). Hold repair
-  after global routing stopped at -90.5 ps at BC, on the ``cfg_request``
-  outputs. Those paths have 92 ps of setup slack at WC and need about 100 ps
-  more delay at BC, so repair cannot close them. Most of the shortfall is the
-  WC insertion delay charged at BC (see Port delays).
+- ``lrc_regs`` on this version, with the APB request registered: finished,
+  in the table. It routes with no DRC violation and meets setup at WC on
+  every path (worst slack 0.3 ps). Hold fails at BC only on the
+  ``cfg_request`` outputs (-117.9 ps on bit 37). Those paths had 92 ps of
+  setup slack at WC after global routing and needed about 100 ps more delay
+  at BC, so hold repair could not close them. In the final report the clock
+  reaches the worst register after 122.2 ps at BC, while the output delay
+  charges the WC latest arrival of 342.2 ps (see Port delays).
 - ``lrc_cfg`` and ``lrc_err``: finished, in the table.
 - ``lrc_order``: started after ``lrc_err`` and still in global routing when
   these notes were written. After the clock tree step its worst setup slack
@@ -349,7 +364,7 @@ the worst APB input path ends at ``cfg_request`` (557.4 ps), and the decode
 paths from the request register have 1,113.7 ps to spare. The unit has
 14,210 cells and 2,153.4 µm² there.
 
-Not run: ``lrc_dl_rx``, a ``lrc_regs`` run to the end, the two-level runs of
+Not run: ``lrc_dl_rx``, the two-level runs of
 the large units, and a look at the clock trees of the pin-sized dies, whose
 skew drives most of the hold buffers.
 
