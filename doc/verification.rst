@@ -762,22 +762,23 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - Kind
      - Reason or status
    * - KI-2
-     - No unit is laid out clean at 1.876 ns, and the gate-level check has run
-       only on single unit netlists. ``lrc_cfg`` and ``lrc_err`` route with no
-       unrouted net and no router DRC violation and meet setup and hold between
-       registers, but fail at their ports (setup -303.1 and -219.7 ps, hold -12.5
-       and -61.1 ps). ``lrc_regs`` misses setup on its APB write paths from
-       ``apb_req`` (-174.6 ps after placement) and did not finish. ``lrc_order``
-       did not finish, and ``lrc_dl_rx`` and the large units were not laid out. The
-       two-level block scheme has not run. ``make gate`` passed its reset check on
-       the ``lrc_regs``, ``lrc_cfg``, ``lrc_err`` and ``lrc_order`` netlists alone
-       and has not run on the full design.
+     - No unit is laid out clean at 1.876 ns. ``lrc_regs``, with its APB
+       request registered, routes with no unrouted net and no router DRC
+       violation and meets setup at WC (worst slack 0.3 ps), but fails hold at
+       BC on its ``cfg_request`` outputs (-117.9 ps). ``lrc_cfg`` and
+       ``lrc_err`` route clean and meet between registers but failed at their
+       ports on the sources before the unit port registers. ``lrc_order`` and
+       ``lrc_dl_rx`` did not finish, and the large units and the two-level
+       block scheme have not run (the scheme has a dry run only). ``make
+       gate`` passes its reset check on the full design and on each unit
+       netlist alone, and its smoke test fails on the full design (KI-58).
      - not built
-     - The layouts ran with ``make pnr`` on the sources before the unit port
-       registers of this round, so the port figures of ``lrc_cfg`` and ``lrc_err``
-       are from the old ports. The full design needs every unit netlist of one
-       ``make synth``, which has not been done. Figures and runs are in the layout
-       notes.
+     - The hold miss of ``lrc_regs`` comes from the port delays: the output
+       minimum delay is moved by the latest WC clock arrival (342.2 ps) while
+       the register sees the clock after 122.2 ps at BC, so repair would need
+       about 100 ps more delay on paths with 92 ps of setup slack. Moving the
+       delays by the arrival of each corner would close it. Figures and runs
+       are in the layout notes.
    * - KI-4
      - ``lrc_tx_tl`` takes 5 cycles, not 2, for a DMA read completion
        (``dma_completion_latency``).
