@@ -777,8 +777,8 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        minimum delay is moved by the latest WC clock arrival (342.2 ps) while
        the register sees the clock after 122.2 ps at BC, so repair would need
        about 100 ps more delay on paths with 92 ps of setup slack. Moving the
-       delays by the arrival of each corner would close it. Figures and runs
-       are in the layout notes.
+       delays by the arrival at each corner would remove most of that
+       shortfall. Figures and runs are in the layout notes.
    * - KI-4
      - ``lrc_tx_tl`` takes 5 cycles, not 2, for a DMA read completion
        (``dma_completion_latency``).
