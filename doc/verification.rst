@@ -735,9 +735,9 @@ Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
 expected failure with the same reason. The expected failures at the time of
 writing are ``test_copy_for_reused_tag`` in ``dv/unit/outbound`` (KI-11),
-``timeout_storm_s61``, ``s63`` and ``s64`` in ``dv/top/test_top_timeout.py``
-(KI-46) and ``r_rate_after_unaligned_completion`` in
-``dv/top/test_top_perf.py`` (KI-54).
+``timeout_storm_s61`` to ``s64`` in ``dv/top/test_top_timeout.py`` (KI-46)
+and ``r_rate_after_unaligned_completion`` in ``dv/top/test_top_perf.py``
+(KI-54).
 
 The kind of each line is one of these:
 
