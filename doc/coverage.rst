@@ -353,9 +353,10 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` on the data of one
-``make ci`` run on a clean clone, after the timing work on the RTL. 144
-passing runs were counted, and the one run that is an expected failure
-(``cocotb_outbound_known``) was set aside with its records.
+``make ci`` run on a clean clone. 161 passing runs were counted, and the six
+runs that are expected failures (``cocotb_outbound_known``, the four timeout
+storms and ``r_rate_after_unaligned_completion``) were set aside with their
+records.
 
 .. list-table::
    :header-rows: 1
@@ -364,19 +365,19 @@ passing runs were counted, and the one run that is an expected failure
      - Result
      - Target
    * - Line coverage of the RTL
-     - 99.4 % (3,033 of 3,050 lines)
+     - 99.5 % (3,239 of 3,256 lines)
      - at least 90 %
    * - Branch coverage of the RTL
-     - 98.3 % (1,869 of 1,902 branches)
+     - 98.3 % (2,008 of 2,042 branches)
      - at least 90 %
    * - Cover points of the test plan hit by their own test
-     - 100 of 100 (60 cover properties, 40 records)
+     - 101 of 101 (60 cover properties, 41 records)
      - all
 
 Eleven rows of ``dv/coverage/exclusions.tsv`` take out 108 source lines, all
 of them constant functions of the CRC and SECDED modules. Every file is at or
 above 90 % of its lines except ``lrc_ram.sv`` (17 of 19). The files below 90 %
-of their branches are ``lrc_axi_out_decode.sv`` (14 of 16),
-``lrc_tag_tracker.sv`` (7 of 8) and ``lrc_transmit_pkg.sv`` (1 of 2).
-``cp_rand_ido`` is hit on the seeds that enable IDO (11 and 37), 174 times in
-``random_traffic`` itself.
+of their branches are ``lrc_tag_order_expiry.sv`` (23 of 26) and
+``lrc_transmit_pkg.sv`` (1 of 2). ``cp_rand_ido`` is hit 124 times, 75 of them
+in ``random_traffic`` itself, and ``cp_rand_ido_replaced`` 292 times, 81 of
+them in ``random_traffic``.

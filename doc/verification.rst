@@ -600,8 +600,9 @@ Results
 -------
 
 The figures below were measured by ``make test`` in one ``make ci`` run on a
-clean clone (the tests of ``dv/top/test_top_perf.py``, the two latency tests
-and the trigger latency tests of ``dv/top/test_top_contain.py``), which also
+clean clone (the tests of ``dv/top/test_top_perf.py``, the two latency tests,
+the timeout storm tests and the trigger latency tests of
+``dv/top/test_top_contain.py``), which also
 writes them to ``build/measurements.txt``. Every environment self-test passes.
 
 .. list-table::
@@ -634,6 +635,15 @@ writes them to ``build/measurements.txt``. Every environment self-test passes.
    * - ``error_recovery_receive``
      - 100.1 % of clean
      - at least 70 %
+   * - ``r_rate_after_aligned_completion``
+     - 63.0 B per cycle
+     - at least 48
+   * - ``r_rate_after_unaligned_completion``
+     - 32.3 B per cycle (KI-54)
+     - at least 48
+   * - ``timeout_storm_s61_past_timeout`` to ``s64``
+     - 135, 66, 87 and 105 cycles (KI-46)
+     - at most 64
 
 The containment trigger latency is measured from the detection cycle that the
 test plan defines for each trigger. The first dropped device write is
@@ -654,7 +664,7 @@ outstanding at the trigger.
      - 6
    * - Uncorrectable internal error
      - 10
-     - -3
+     - -4
      - 13
    * - Timeout storm
      - -5
@@ -673,9 +683,9 @@ outstanding at the trigger.
      - -10
      - 6
    * - Posted progress timer
-     - 0
+     - -1
      - -14
-     - 3
+     - 2
    * - Timeout storm, 40 answers held on R
      - -5
      - -19
@@ -987,9 +997,8 @@ No other line is a known corruption of host data or a hang of an AXI channel.
    * - KI-46
      - In a timeout storm that mixes reads answered with data and reads that
        time out, reads are answered past the programmed timeout plus 64 cycles
-       with RREADY high: ``timeout_storm_s61``, ``s63`` and ``s64`` (expected
-       failures) answer their worst read 135, 89 and 105 cycles past the
-       timeout. ``timeout_storm_s62`` meets the bound.
+       with RREADY high: ``timeout_storm_s61`` to ``s64`` (expected failures)
+       answer their worst read 135, 66, 87 and 105 cycles past the timeout.
      - defect
      - The read pick no longer passes a read that has been eligible for three
        cycles (``dv/unit/outbound`` pick tests, worst 2,998 at a timeout of
