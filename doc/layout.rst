@@ -263,19 +263,19 @@ here.
      - 12.6
      - FAILED (hold at BC, ports only)
    * - ``lrc_cfg``
-     - 6,526
-     - 664.4
-     - 14.4
-     - -303.1
-     - -26,653.6
-     - -12.5
-     - 970.8
-     - 33.0
+     - 6,879
+     - 702.9
+     - 15.2
+     - 0.0
+     - 0.0
+     - -8.3
+     - 811.7
+     - 30.2
      - 0
      - 0
-     - 25
-     - 3.9
-     - FAILED (setup and hold at ports only)
+     - 11
+     - 3.8
+     - FAILED (hold at BC, ports only)
    * - ``lrc_err``
      - 13,561
      - 1,599.6
@@ -295,16 +295,16 @@ here.
 and that the register-to-register paths meet both checks, as in the
 synthesis notes. No unit is laid out clean yet, so ``make pnr`` fails.
 
-``lrc_cfg`` routes with no DRC violation and meets setup and hold on every
-register-to-register path. Its failures are the paths that run through the
-unit from port to port. The setup failure is the path from ``apb_request`` to
-``vsec_request`` (-303.1 ps, -294.8 ps in synthesis), and the hold failure is
-the combinational path from ``vsec_rdata`` to ``apb_answer`` and
-``ecam_answer`` (-12.5 ps). The latter comes from the port delay move, which
-charges the unit's clock skew (74.5 to 156.1 ps) to both ends of a path that
-has no register. Both kinds are judged again in the full design. The
-register columns of ``lrc_cfg`` were added to the report after its run, by
-running the same report script on its final database.
+The ``lrc_err`` row comes from a run on earlier sources, and the other rows
+from this version.
+
+``lrc_cfg`` routes with no DRC violation, meets setup at WC on every path
+(worst slack 128.3 ps) and meets hold between registers. Its one failure is
+hold at BC on the ``cfg_settings`` outputs, which leave from registers
+(-8.3 ps on bit 1892), with clock arrivals of 75.0 to 159.8 ps at WC. In the
+run before this version, on earlier sources, setup failed on the path from
+``apb_request`` to ``vsec_request`` (-303.1 ps) and hold on the path from
+``vsec_rdata`` to ``apb_answer`` and ``ecam_answer`` (-12.5 ps).
 
 ``lrc_err`` also routes clean and meets both checks between registers. Its
 setup failures run from ``cfg_link_disable`` to ``link_disable_req`` and from
@@ -340,7 +340,8 @@ Runs
   at BC, so hold repair could not close them. In the final report the clock
   reaches the worst register after 122.2 ps at BC, while the output delay
   charges the WC latest arrival of 342.2 ps (see Port delays).
-- ``lrc_cfg`` and ``lrc_err``: finished, in the table.
+- ``lrc_cfg`` and ``lrc_err`` on earlier sources: finished.
+- ``lrc_cfg`` on this version: finished, in the table.
 - ``lrc_order``: started after ``lrc_err`` and still in global routing when
   these notes were written. After the clock tree step its worst setup slack
   was -906.0 ps, on the port path from ``arrival`` to ``arrival_stamp``
