@@ -773,18 +773,18 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - Reason or status
    * - KI-2
      - No unit is laid out clean at 1.876 ns. ``lrc_regs``, with its APB
-       request registered, routes with no unrouted net and no router DRC
-       violation and meets setup at WC (worst slack 0.3 ps), but fails hold at
-       BC on its ``cfg_request`` outputs (-117.9 ps). ``lrc_cfg`` and
-       ``lrc_err`` route clean and meet between registers but failed at their
-       ports on the sources before the unit port registers. ``lrc_order`` and
-       ``lrc_dl_rx`` did not finish, and the large units and the two-level
-       block scheme have not run (the scheme has a dry run only). ``make
-       gate`` passes its reset check on the full design and on each unit
-       netlist alone, and its smoke test fails on the full design (KI-58).
+       request registered, and ``lrc_cfg`` route with no unrouted net and no
+       router DRC violation and meet setup at WC, but fail hold at BC on
+       output ports (-117.9 ps on ``cfg_request`` and -8.3 ps). ``lrc_err``
+       routes clean and meets between registers but failed at its ports on the
+       sources before the unit port registers. ``lrc_order`` and ``lrc_dl_rx``
+       did not finish, and the large units and the two-level block scheme have
+       not run (the scheme has a dry run only). ``make gate`` passes its reset
+       check on the full design and on each unit netlist alone, and its smoke
+       test fails on the full design (KI-58).
      - not built
-     - The hold miss of ``lrc_regs`` comes from the port delays: the output
-       minimum delay is moved by the latest WC clock arrival (342.2 ps) while
+     - The hold misses come from the port delays: the output minimum delay is
+       moved by the latest WC clock arrival (342.2 ps in ``lrc_regs``) while
        the register sees the clock after 122.2 ps at BC, so repair would need
        about 100 ps more delay on paths with 92 ps of setup slack. Moving the
        delays by the arrival at each corner would remove most of that
