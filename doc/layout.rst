@@ -277,26 +277,23 @@ here.
      - 3.8
      - FAILED (hold at BC, ports only)
    * - ``lrc_err``
-     - 13,561
-     - 1,599.6
-     - 16.9
-     - -219.7
-     - -821.8
-     - -61.1
-     - 599.0
+     - 13,679
+     - 1,606.3
+     - 17.0
+     - 0.0
+     - 0.0
+     - -45.3
+     - 563.8
      - 37.1
      - 0
      - 0
-     - 37
-     - 6.4
-     - FAILED (setup and hold at ports only)
+     - 27
+     - 6.6
+     - FAILED (hold at BC, ports only)
 
 "Ports only" means that every failing path starts or ends at a unit port
 and that the register-to-register paths meet both checks, as in the
 synthesis notes. No unit is laid out clean yet, so ``make pnr`` fails.
-
-The ``lrc_err`` row comes from a run on earlier sources, and the other rows
-from this version.
 
 ``lrc_cfg`` routes with no DRC violation, meets setup at WC on every path
 (worst slack 128.3 ps) and meets hold between registers. Its one failure is
@@ -306,13 +303,12 @@ run before this version, on earlier sources, setup failed on the path from
 ``apb_request`` to ``vsec_request`` (-303.1 ps) and hold on the path from
 ``vsec_rdata`` to ``apb_answer`` and ``ecam_answer`` (-12.5 ps).
 
-``lrc_err`` also routes clean and meets both checks between registers. Its
-setup failures run from ``cfg_link_disable`` to ``link_disable_req`` and from
-``err_control`` to the error outputs, without a register (-59.7 ps in
-synthesis), and its worst hold path runs from the ``state`` register to
-``link_disable_req``. The port delay move charges the clock skew of the unit
-(136.0 to 267.7 ps) to these paths. Hold repair added 6,735 buffers, which is
-why the unit has 13,561 cells after layout against 5,408 after synthesis.
+``lrc_err`` also routes clean, meets setup at WC on every path (worst slack
+33.0 ps) and meets hold between registers. Its one failure is hold at BC on
+the ``err_interrupt`` output from the ``root_command`` register (-45.3 ps),
+with clock arrivals of 140.7 to 277.5 ps at WC. In the run before this
+version, on earlier sources, setup failed on port-to-port paths (-219.7 ps)
+and hold at -61.1 ps.
 
 Runs
 ----
@@ -341,7 +337,9 @@ Runs
   reaches the worst register after 122.2 ps at BC, while the output delay
   charges the WC latest arrival of 342.2 ps (see Port delays).
 - ``lrc_cfg`` and ``lrc_err`` on earlier sources: finished.
-- ``lrc_cfg`` on this version: finished, in the table.
+- ``lrc_cfg`` and ``lrc_err`` on this version: finished, in the table.
+- ``lrc_order`` and ``lrc_dl_rx`` on this version: not started, because the
+  time set aside for layout ran out after ``lrc_err``.
 - ``lrc_order``: started after ``lrc_err`` and still in global routing when
   these notes were written. After the clock tree step its worst setup slack
   was -906.0 ps, on the port path from ``arrival`` to ``arrival_stamp``
