@@ -772,23 +772,21 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - Kind
      - Reason or status
    * - KI-2
-     - No unit is laid out clean at 1.876 ns. ``lrc_regs``, with its APB
-       request registered, and ``lrc_cfg`` route with no unrouted net and no
-       router DRC violation and meet setup at WC, but fail hold at BC on
-       output ports (-117.9 ps on ``cfg_request`` and -8.3 ps). ``lrc_err``
-       routes clean and meets between registers but failed at its ports on the
-       sources before the unit port registers. ``lrc_order`` and ``lrc_dl_rx``
-       did not finish, and the large units and the two-level block scheme have
-       not run (the scheme has a dry run only). ``make gate`` passes its reset
-       check on the full design and on each unit netlist alone, and its smoke
-       test fails on the full design (KI-58).
+     - No unit is laid out clean at 1.876 ns. On this version ``lrc_regs``
+       (with its APB request registered), ``lrc_cfg`` and ``lrc_err`` route
+       with no unrouted net and no router DRC violation, meet setup at WC on
+       every path and meet hold between registers, but fail hold at BC on
+       output ports (-117.9, -8.3 and -45.3 ps, ``make pnr``). ``lrc_order``,
+       ``lrc_dl_rx`` and the large units were not laid out, and the two-level
+       block scheme has only passed its dry run. ``make gate`` passes its
+       reset check on the full design and on each unit netlist alone, and its
+       smoke test fails on the full design (KI-58).
      - not built
-     - The hold misses come from the port delays: the output minimum delay is
-       moved by the latest WC clock arrival (342.2 ps in ``lrc_regs``) while
-       the register sees the clock after 122.2 ps at BC, so repair would need
-       about 100 ps more delay on paths with 92 ps of setup slack. Moving the
-       delays by the arrival at each corner would remove most of that
-       shortfall. Figures and runs are in the layout notes.
+     - The hold misses come from the port delays (KI-59): the output minimum
+       delay is moved by the latest WC clock arrival (342.2 ps in
+       ``lrc_regs``) while the register sees the clock after 122.2 ps at BC,
+       so repair would need about 100 ps more delay on paths with 92 ps of
+       setup slack. Figures and runs are in the layout notes.
    * - KI-4
      - ``lrc_tx_tl`` takes 5 cycles, not 2, for a DMA read completion
        (``dma_completion_latency``).
@@ -1105,6 +1103,15 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        pessimism of the simulation from unknown state, but it is not shown.
        Zeroing the unused DWs of a line before the ECC encoder would make the
        line known. Not fixed.
+   * - KI-59
+     - The port delay move of the layout flow (``syn/layout_cts.tcl``) takes
+       the clock arrivals of the WC corner and applies the same delays at BC.
+       Output hold at BC is about 140 ps too strict in ``lrc_regs``, and input
+       hold at BC too lenient, so the BC hold figures at unit ports are not
+       exact in either direction.
+     - verification limit
+     - One delay value per bound cannot carry both corners. A move per corner
+       is needed and not built.
 
 Not covered
 -----------

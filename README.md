@@ -87,48 +87,64 @@ write to `build/measurements.txt`.
 
 | Figure | Result | Target | Test |
 | --- | --- | --- | --- |
-| AR to first beat of the MRd on the link | 12 cycles | at most 12 | `latency_ar_to_tlp` (`test_top_mmio.py`) |
+| AR handshake to first beat of the MRd on the link | 12 cycles | at most 12 | `latency_ar_to_tlp` (`test_top_mmio.py`) |
 | Last beat of a completion to first RVALID, worst over reads of 4 to 256 bytes, every ring offset and both ID orders | 12 cycles | at most 12 | `latency_cpl_to_r` (`test_top_dma.py`) |
 | Transmit, 256-byte posted writes | 51.2 B per cycle | at least 48 | `throughput_transmit` (`test_top_perf.py`) |
 | Receive, 256-byte posted writes | 54.1 B per cycle | at least 48 | `throughput_receive` |
+| 4 KB CPU read on R after an aligned read | 63.0 B per cycle | at least 48 | `r_rate_after_aligned_completion` |
+| 4 KB CPU read on R after a 60-byte read | 32.3 B per cycle (missed, KI-54) | at least 48 | `r_rate_after_unaligned_completion` |
 | Device reads at MPS 128 and 256 | 42.7 and 51.2 B per cycle | reported | `throughput_dma_read` |
 | Transmit with 1 TLP in 500 corrupted | 81.8 % of clean | at least 70 % | `error_recovery` |
 | Receive with 1 TLP in 500 corrupted | 100.1 % of clean | at least 70 % | `error_recovery` |
-| Detection to link disable request, worst of seven containment triggers | 10 cycles (uncorrectable internal error) | at most 16 | `trigger_latency_*` (`test_top_contain.py`) |
+| Detection to link disable request, worst of seven containment triggers | 10 (uncorrectable internal error) cycles | at most 16 | `trigger_latency_*` (`test_top_contain.py`) |
 | Detection to link disable request, timeout storm with 40 answers held on R | -5 cycles (before the timeout is due) | at most 16 | `trigger_latency_storm_queued` |
-| Detection to link disable request, quarantine limit with 40 answers held on R | -4 cycles | at most 16 | `trigger_latency_quarantine_queued` |
-| `make test` | 13.7 minutes | | `.ci/run`, 8 cores |
-| `.ci/run` (`make ci`) | 27.2 minutes | about 30 | `.ci/run`, 8 cores |
+| Worst read answer past the programmed timeout in four mixed timeout storms | 135 cycles (missed, KI-46) | at most 64 | `timeout_storm_s61` to `s64` (`test_top_timeout.py`) |
+| `make test` | 14.0 minutes | | `.ci/run`, 8 cores |
+| `.ci/run` (`make ci`) | 30.9 minutes, with a layout running beside it | about 30 | `.ci/run`, 8 cores |
 
-`make coverage` measures 99.5 % of lines and 98.3 % of branches of the RTL and
-hits every cover point of the test plan. `make formal` and `make mutants` pass
-in the same run (34 mutants, two of them waived). `make test` with two jobs has
-not been timed. `make model` results are in `doc/models.rst`, proofs in
-`doc/formal.rst` and coverage figures in `doc/coverage.rst`.
+The AR latency is counted from the handshake. An AR offered less than 256
+cycles after the previous one waits one cycle for its pacing, so from ARVALID
+it takes 13 cycles (KI-55). `make coverage` measures 99.5 % of lines and
+98.3 % of branches of the RTL and hits every cover point of the test
+plan. `make formal` and `make mutants` pass in the same run (32 of 34 mutants killed, two of them waived). `make test`
+with two jobs has not been timed. `make model` results are in
+`doc/models.rst`, proofs in `doc/formal.rst` and coverage figures in
+`doc/coverage.rst`.
 
 ## Timing and layout
 
-`make synth` results are in `doc/synthesis.rst`. The units were synthesized
-in subsets this round, not all from one version, so the full design has no
-timing figure. In their last runs seven units meet 1.876 ns alone at the
-slow corner with their ports under the SDC's budgets (`lrc_regs` ran before
-the floor of its timeout register was added), and `lrc_axi_out` meets it register to register
-(+467.0 ps). `lrc_tag_tracker` misses it by 548.3 ps register to register, and
-`lrc_order` (-601.4 ps), `lrc_tx_tl` (-147.7 ps) and `lrc_axi_out` (-354.3 ps)
-miss it at their ports.
+`make synth` has synthesized all eleven units and the glue from one version
+of the sources and timed the linked full design (1.07 million cells) at the
+slow corner: it misses 1.876 ns by 1,057.9 ps, on a path from `lrc_order`
+into the tag tracker's table. Units changed after that run were synthesized
+again alone. Of those, `lrc_axi_out`, `lrc_tx_tl`, `lrc_dl_tx` and `lrc_regs`
+meet 1.876 ns with their ports, as do `lrc_dl_rx`, `lrc_err` and `lrc_cfg`
+from the full run. `lrc_tag_tracker` misses by 534.1 ps register to register
+and by 1,440.9 ps at its ports, and `lrc_order` (-89.6 ps), `lrc_rx_tl`
+(-44.0 ps) and `lrc_axi_in` (-73.0 ps) miss at their ports. The figures are in
+`doc/synthesis.rst`.
 
-`make pnr` results are in `doc/layout.rst`. No unit is laid out clean yet.
-`lrc_cfg` and `lrc_err` route with no unrouted net and no router DRC violation
-and meet 1.876 ns between registers, but fail at their ports, and `lrc_regs`
-misses setup on its APB write paths. The other units have not been laid out.
-`make gate` has passed its reset check on four unit netlists alone and has not
-run on the full design.
+`make pnr` results are in `doc/layout.rst`. `lrc_regs`, `lrc_cfg` and
+`lrc_err` route with no unrouted net and no router DRC violation and meet
+setup at WC, and fail hold at BC only at their output ports (-117.9, -8.3 and
+-45.3 ps). The other units have not been laid out. The
+block is laid out unit by unit, and units above about 50,000 cells are meant
+to go through the flow's block abstraction, which has only been dry-run.
+
+`make gate` has run on the full design linked from the unit netlists of the
+one-version `make synth`: every control output is known after reset, and the
+smoke test fails at its first ECAM read, whose data comes back unknown from
+the completion ring (KI-58). The reset check passes on each of the eleven
+unit netlists alone.
 
 ## Release
 
 This version is not release 1.0. In the way are the timing misses above, the
-layout of every unit, the gate-level check of the full design and the storm
-answer margin (KI-46). The known issues are listed in `doc/verification.rst`,
-each with its kind. The only one that can return wrong data to the host is
-KI-11, a completion that a device sends twice for a tag that was since reused,
-which PCI Express gives a root port no means to tell apart.
+layout of every unit, the gate-level smoke test (KI-58), the answer bound in
+mixed timeout storms (KI-46), the R rate of reads whose data is not aligned in
+the completion ring (KI-54), the missing InitFC2 set (KI-57) and the AR
+latency counted from ARVALID (KI-55). The known issues are listed in
+`doc/verification.rst`, each with its kind. The only one that can return
+wrong data to the host is KI-11, a completion that a device sends twice for a
+tag that was since reused, which PCI Express gives a root port no means to
+tell apart. No known issue is a hang.
