@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from unit.outbound.outbound_env import OKAY, SECONDARY, SLVERR, Tb, contain_at_stall, leave_drain
+from unit.outbound.outbound_env import OKAY, SECONDARY, SLVERR, Tb, contain_at_stall, dead_storm, leave_drain
 
 MEM32 = 0x4000_0000
 MEM64 = 0x5000_0000
@@ -88,19 +88,7 @@ async def test_timeout_storm(dut):
     timeout = 3000
     tb = Tb(dut, seed=71, timeout=timeout)
     await tb.start()
-    tb.late_delay = timeout + 1500
-    tb.model.dead = True
-    addresses = []
-    for n in range(700):
-        if tb.ar_source.count() < 2:
-            beats = tb.rng.choice([1, 1, 2, 4, 8, 16, 64])
-            address = MEM32 + 0x20_0000 + 0x1000 * (n % 64)
-            addresses.append((address, beats))
-            tb.read(address, beats, tb.rng.randint(0, 7), 6)
-        tb.sent_hold = (n // 100) % 3 == 1
-        await RisingEdge(dut.clk)
-    tb.sent_hold = False
-    await tb.drain_all(4 * timeout)
+    addresses = await dead_storm(tb, MEM32 + 0x20_0000)
     worst = max(r["cycle"] - r["start"] for r in tb.r_log)
     dut._log.info("worst answer %d cycles against %d", worst, timeout + 64)
     for r in tb.r_log:

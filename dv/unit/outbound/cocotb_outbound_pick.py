@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from unit.outbound.cocotb_outbound_order import expected_order
-from unit.outbound.outbound_env import OKAY, SLVERR, Tb
+from unit.outbound.outbound_env import OKAY, SLVERR, Tb, dead_storm
 
 MEM32 = 0x4000_0000
 PCIE32 = 0x8000_0000  # where the first memory window lands on the link
@@ -203,16 +203,7 @@ async def test_pick_rule_storm(dut):
     tb = Tb(dut, seed=73, timeout=timeout)
     await tb.start()
     monitor = PassMonitor(tb)
-    tb.late_delay = timeout + 1500
-    tb.model.dead = True
-    for n in range(700):
-        if tb.ar_source.count() < 2:
-            beats = tb.rng.choice([1, 1, 2, 4, 8, 16, 64])
-            tb.read(MEM32 + 0x20_0000 + 0x1000 * (n % 64), beats, tb.rng.randint(0, 7), 6)
-        tb.sent_hold = (n // 100) % 3 == 1
-        await RisingEdge(dut.clk)
-    tb.sent_hold = False
-    await tb.drain_all(4 * timeout)
+    await dead_storm(tb, MEM32 + 0x20_0000)
     worst = max(r["cycle"] - r["start"] for r in tb.r_log)
     dut._log.info("worst answer %d cycles against %d", worst, timeout + 64)
     tb.check(worst <= timeout + 64, f"a read answered after {worst} cycles")

@@ -976,3 +976,24 @@ async def leave_drain(tb):
     tb.tags_in_flight.clear()
     tb.tx_queue.clear()
     await tb.cycles(300)
+
+
+async def dead_storm(tb, base):
+    """Reads to a dead device on eight IDs, with the sent reports held in every third hundred cycles.
+
+    Returns the (address, beats) of every read issued, once all are answered.
+    """
+    tb.late_delay = tb.timeout + 1500
+    tb.model.dead = True
+    issued = []
+    for n in range(700):
+        if tb.ar_source.count() < 2:
+            beats = tb.rng.choice([1, 1, 2, 4, 8, 16, 64])
+            address = base + 0x1000 * (n % 64)
+            issued.append((address, beats))
+            tb.read(address, beats, tb.rng.randint(0, 7), 6)
+        tb.sent_hold = (n // 100) % 3 == 1
+        await RisingEdge(tb.dut.clk)
+    tb.sent_hold = False
+    await tb.drain_all(4 * tb.timeout)
+    return issued
