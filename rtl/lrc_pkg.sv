@@ -622,6 +622,12 @@ package lrc_pkg;
     ring_ptr_t ring_pos;     // first payload DW in the completion ring
   } cpl_release_t;
 
+  // A completion as lrc_rx_tl queues it, two cycles before its earliest release
+  typedef struct packed {
+    logic         valid;
+    cpl_release_t completion;
+  } cpl_ahead_t;
+
   // A committed posted write or device read released by lrc_order
   typedef struct packed {
     tlp_hdr_t  hdr;

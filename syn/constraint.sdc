@@ -133,6 +133,8 @@ switch -exact -- $design {
     # arrival register there and are written into the completion queue front
     # and the delayed RAM write through its ECC encoder.
     lrc_output_budget arrival 250 $io_min
+    # the completions queued for the release lookahead leave with the arrivals
+    lrc_output_budget cpl_ahead 250 $io_min
     lrc_input_budget arrival_stamp 850 $io_min
     # the late flag of the completion head compares queue registers
     lrc_output_budget cpl_head_late $reg_rest $io_min
@@ -153,6 +155,8 @@ switch -exact -- $design {
   lrc_tag_tracker {
     # the completion lookups come from registers in lrc_dl_rx
     lrc_input_budget cpl_lookup $reg_max $io_min
+    # the completions queued in lrc_rx_tl leave with its arrivals and are only registered here
+    lrc_input_budget cpl_ahead 1626 $io_min
     # the counterparts of the lrc_rx_tl budgets above
     lrc_output_budget cpl_match 876 $io_min
     # The release comes from registers in lrc_order, and the sent and cancelled

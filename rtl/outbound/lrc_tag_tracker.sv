@@ -31,6 +31,10 @@ module lrc_tag_tracker
     input logic cpl_release_valid,
     output logic cpl_release_ready,
     input cpl_release_t cpl_release,
+    // verilator lint_off UNUSEDSIGNAL
+    // completions as they are queued, two cycles ahead of their release
+    input cpl_ahead_t [1:0] cpl_ahead,
+    // verilator lint_on UNUSEDSIGNAL
     // completion ring read, the ring sits in lrc_rx_tl
     output pair_read_t cpl_ring_read,
     input pair_data_t cpl_ring_data,

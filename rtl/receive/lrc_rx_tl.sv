@@ -56,6 +56,8 @@ module lrc_rx_tl
     output stamp_t                          cpl_head_stamp,
     output logic                            cpl_head_late,
     input  logic                            cpl_head_pop,
+    // completions queued this cycle, in queue order, for the release lookahead
+    output cpl_ahead_t       [         1:0] cpl_ahead,
     input  logic                            order_idle
 );
 
@@ -530,6 +532,12 @@ module lrc_rx_tl
         event_next[event_slot] = item;
         event_slot = 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      cpl_ahead[slot] = '{valid: cpl_push[slot], completion: cpl_push_data[slot].completion};
     end
   end
 

@@ -102,6 +102,7 @@ module lrc_top
   lrc_receive_pkg::stamp_t                  cpl_head_stamp;
   logic                                     cpl_head_late;
   logic                                     cpl_head_pop;
+  cpl_ahead_t                [         1:0] cpl_ahead;
   logic                                     order_idle;
   logic                                     write_valid;
   logic                                     write_ready;
@@ -269,6 +270,7 @@ module lrc_top
       .cpl_release_valid (cpl_release_valid),
       .cpl_release_ready (cpl_release_ready),
       .cpl_release       (cpl_release),
+      .cpl_ahead         (cpl_ahead),
       .cpl_ring_read     (cpl_ring_read),
       .cpl_ring_data     (cpl_ring_data),
       .cpl_ring_free_ptr (cpl_ring_free_ptr),
@@ -450,6 +452,7 @@ module lrc_top
       .cpl_head_stamp        (cpl_head_stamp),
       .cpl_head_late         (cpl_head_late),
       .cpl_head_pop          (cpl_head_pop),
+      .cpl_ahead             (cpl_ahead),
       .order_idle            (order_idle)
   );
 

@@ -316,6 +316,7 @@ module tb_outbound
       .cpl_release_valid (release_valid),
       .cpl_release_ready (release_ready),
       .cpl_release       (cpl_release),
+      .cpl_ahead         ('0),
       .cpl_ring_read     (cpl_ring_read),
       .cpl_ring_data     (cpl_ring_data),
       .cpl_ring_free_ptr (ring_free_ptr),

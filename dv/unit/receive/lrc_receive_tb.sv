@@ -285,6 +285,7 @@ module lrc_receive_tb
       .cpl_head_stamp        (cpl_head_stamp),
       .cpl_head_late         (cpl_head_late),
       .cpl_head_pop          (cpl_head_pop),
+      .cpl_ahead             (),
       .order_idle            (order_idle)
   );
 
