@@ -37,9 +37,14 @@ def read_filelist(path):
     return sources, includes
 
 
+def usable_cores():
+    """Cores this process may run on, which taskset and CI runners can limit below os.cpu_count()."""
+    return len(os.sched_getaffinity(0))
+
+
 def build_jobs(default=4):
     """C++ compile jobs of one Verilator build."""
-    return max(1, int(os.environ.get("LRC_BUILD_JOBS", default)))
+    return max(1, int(os.environ.get("LRC_BUILD_JOBS", min(default, usable_cores()))))
 
 
 class Model:
@@ -95,18 +100,25 @@ class Model:
 
         stamp = self.build_dir / "model.key"
         stamp.unlink(missing_ok=True)
+        failed = BUILD / f"{self.build_dir.name}.build_failed"
+        failed.unlink(missing_ok=True)
         cocotb_runner.MAX_PARALLEL_BUILD_JOBS = build_jobs(self.jobs)
-        cocotb_runner.get_runner("verilator").build(
-            sources=self.sources,
-            includes=self.includes,
-            hdl_toplevel=self.toplevel,
-            build_dir=self.build_dir,
-            parameters=self.parameters,
-            defines=self.defines,
-            build_args=self.build_args,
-            always=False,
-            waves=self.waves,
-        )
+        try:
+            cocotb_runner.get_runner("verilator").build(
+                sources=self.sources,
+                includes=self.includes,
+                hdl_toplevel=self.toplevel,
+                build_dir=self.build_dir,
+                parameters=self.parameters,
+                defines=self.defines,
+                build_args=self.build_args,
+                always=False,
+                waves=self.waves,
+            )
+        except BaseException:
+            # The mutant runs read this to tell a build error from a failing test
+            failed.write_text(f"{self.toplevel}\n")
+            raise
         stamp.write_text(f"{self.key}\n")
 
     @contextmanager

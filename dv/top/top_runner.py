@@ -6,7 +6,7 @@ DV = Path(__file__).resolve().parents[1]
 if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
 
-from common.runner import BUILD, run  # noqa: E402
+from common.runner import BUILD, run, usable_cores  # noqa: E402
 
 FILELISTS = ["rtl/lrc.f", "rtl/sim/sim.f"]
 SOURCES = ["dv/top/lrc_tb_top.sv", "dv/top/lrc_cover.sv"]
@@ -28,4 +28,4 @@ def run_top(module, testcase, seed=1):
     # Every other top-level test waits for this model, so its compile takes every core
     run(toplevel="lrc_tb_top", test_module=module, testcase=testcase, filelists=FILELISTS,
         sources=SOURCES, build_name=BUILD_NAME, seed=seed, test_dir=run_dir,
-        build_jobs=os.cpu_count() or 4)
+        build_jobs=usable_cores())
