@@ -6,6 +6,16 @@ JOBS   ?= $(shell nproc)
 FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 export TMPDIR ?= /tmp
 
+# C++ compile cache
+# The cache lives in build/, so a clean clone starts with an empty one. Every
+# model compiles the same Verilator run-time library, and a mutant model
+# differs from the last one of its unit in a few files only.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_MAXSIZE ?= 10G
+endif
+
 .PHONY: all setup lint elab test coverage formal mutants model synth pnr gate ci clean
 
 all: ci
