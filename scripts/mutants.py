@@ -8,7 +8,8 @@ replace ID       drops row ID when its line is gone and appends one line of
 add UNIT FILE    appends one row drawn with shuf from the lines of FILE, a
                  file of UNIT, that no row names yet.
 run [ID ...]     applies each mutant to a copy of the tree and runs its
-                 catching test there; every mutant must be killed.
+                 catching tests there, the last killer of dv/mutants/killers.tsv
+                 first; every mutant must be killed.
 """
 
 import argparse
@@ -18,11 +19,13 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[1]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
+KILLERS = REPO / "dv" / "mutants" / "killers.tsv"
 MAX_WAIVERS = 2
 WORK = REPO / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
@@ -294,7 +297,42 @@ def apply(row, tree):
     path.write_text("".join(lines))
 
 
-def run_one(row, build_jobs=1):
+def read_killers():
+    """Test that killed each mutant on the last recorded run, and the seconds that mutant took."""
+    killers = {}
+    if KILLERS.exists():
+        for raw in KILLERS.read_text().splitlines():
+            if not raw or raw.startswith("#") or raw.startswith("id\t"):
+                continue
+            fields = raw.split("\t")
+            if len(fields) != 3:
+                sys.exit(f"mutants: unparsed killer line: {raw!r}")
+            killers[fields[0]] = (fields[1], float(fields[2]))
+    return killers
+
+
+def write_killers(killers):
+    header = (
+        "# Written by scripts/mutants.py run: the test that killed each mutant (- for\n"
+        "# none) and the seconds its run took. The next run starts each mutant with\n"
+        "# that test and the longest mutants first. Every test still runs until one fails.\n"
+    )
+    lines = [header + "id\ttest\tseconds"]
+    for row_id in sorted(killers, key=int):
+        test, seconds = killers[row_id]
+        lines.append(f"{row_id}\t{test}\t{seconds:.0f}")
+    KILLERS.write_text("\n".join(lines) + "\n")
+
+
+def pytest_run(tree, env, args):
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", *args]
+    test = subprocess.run(command, cwd=tree, capture_output=True, text=True, env=env)
+    output = test.stdout[-3000:] + test.stderr[-1000:]
+    failed = re.search(r"^FAILED (\S+)", test.stdout, re.M)
+    return test.returncode, output, failed.group(1) if failed else None
+
+
+def run_one(row, killer, build_jobs=1):
     tree = WORK / f"m{int(row['id']):02d}"
     if tree.exists():
         shutil.rmtree(tree)
@@ -309,19 +347,37 @@ def run_one(row, build_jobs=1):
          "-F", "rtl/lrc.f", "-F", "rtl/sim/sim.f", "--top-module", "lrc_top"],
         cwd=tree, capture_output=True, text=True)
     if build.returncode != 0:
-        return row, "no-build", build.stderr[-2000:]
+        return row, "no-build", None, build.stderr[-2000:]
 
+    # One failing cocotb test decides the kill, so a simulation stops at its first failure
     env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", LRC_BUILD_JOBS=str(build_jobs),
-               LRC_MUTATED_FILE=row["file"])
-    test = subprocess.run(
-        [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
-        cwd=tree, capture_output=True, text=True, env=env)
-    output = test.stdout[-3000:] + test.stderr[-1000:]
-    if test.returncode == 0:
-        return row, "survived", output
-    if "xfail" in output and "failed" not in output:
-        return row, "survived", output
-    return row, "killed", output
+               LRC_MUTATED_FILE=row["file"], COCOTB_MAX_FAILURES="1")
+    folder = row["test"]
+
+    # Last killer first, then the rest of the folder without it
+    runs = [[folder]]
+    if killer and killer.startswith(f"{folder}/"):
+        runs = [[killer], [folder, "--deselect", killer]]
+    outputs = []
+    for index, args in enumerate(runs):
+        returncode, output, failed = pytest_run(tree, env, args)
+        outputs.append(output)
+
+        # Nor does a mutant whose unit model fails to build
+        broken = sorted((tree / "build").glob("*.build_failed"))
+        if broken:
+            names = ", ".join(path.name for path in broken)
+            return row, "no-build", None, "".join(outputs) + f"\nbuild failed: {names}\n"
+
+        # A killer that is no longer collected (4) or a folder with nothing left (5) decides nothing
+        if len(runs) > 1 and index == 0 and returncode in (4, 5):
+            runs[1] = [folder]
+            continue
+        if len(runs) > 1 and index == 1 and returncode == 5:
+            break
+        if returncode != 0 and not ("xfail" in output and "failed" not in output):
+            return row, "killed", failed, "".join(outputs)
+    return row, "survived", None, "".join(outputs)
 
 
 def run(ids, jobs):
@@ -331,14 +387,23 @@ def run(ids, jobs):
     if ids:
         rows = [row for row in rows if row["id"] in ids]
     waivers = read_waivers()
+    killers = read_killers()
     failures = 0
     killed = 0
+
     # Mutants run side by side, and their compiles share the cores
-    rows.sort(key=lambda row: -TEST_MINUTES.get(row["test"], 1))
-    build_jobs = max(1, (os.cpu_count() or 1) // jobs)
+    rows.sort(key=lambda row: -killers.get(row["id"], ("", 60 * TEST_MINUTES.get(row["test"], 1)))[1])
+    build_jobs = max(1, len(os.sched_getaffinity(0)) // jobs)
+
+    def timed(row):
+        start = time.monotonic()
+        result = run_one(row, killers.get(row["id"], (None, 0))[0], build_jobs)
+        return (*result, time.monotonic() - start)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, output in pool.map(lambda row: run_one(row, build_jobs), rows):
-            print(f"mutant {row['id']:>2} {row['unit']:<16} {verdict:<9} {row['file']}:{row['line']}")
+        for row, verdict, failed, output, seconds in pool.map(timed, rows):
+            print(f"mutant {row['id']:>2} {row['unit']:<16} {verdict:<9} {row['file']}:{row['line']}"
+                  f"  {seconds:5.0f} s  {failed or ''}")
             entry = waivers.get(row["id"])
             if verdict == "killed":
                 killed += 1
@@ -349,7 +414,10 @@ def run(ids, jobs):
             else:
                 failures += 1
                 print(output)
+            if verdict in ("killed", "survived"):
+                killers[row["id"]] = (failed or "-", round(seconds))
     print(f"mutants: {killed} of {len(rows)} killed, {failures} not accounted for")
+    write_killers(killers)
     return 1 if failures else 0
 
 
