@@ -3,7 +3,7 @@
 VENV   ?= .venv
 PYTHON := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
-FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 2) / 2 )))
 export TMPDIR ?= /tmp
 
 # C++ compile cache
@@ -62,7 +62,10 @@ gate: setup
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) scripts/formal.sh
 
-ci: lint elab test coverage formal mutants
+# Lint and elaboration run one process each, so they share the cores
+ci:
+	$(MAKE) --no-print-directory -j2 --output-sync=target lint elab
+	$(MAKE) --no-print-directory test coverage formal mutants
 
 clean:
 	rm -rf build

@@ -28,8 +28,9 @@ expected_reason() {
 # RUNS
 # Tasks run side by side, at most FORMAL_JOBS at a time. Each takes up to
 # three processes (sby and the base case and induction engines), so the
-# default is half the cores.
-jobs=${FORMAL_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+# default is half the cores plus one. The extra task keeps two cores busy
+# while an abc task runs alone.
+jobs=${FORMAL_JOBS:-$(( ($(nproc) + 2) / 2 ))}
 files=()
 tasks=()
 for sby_file in dv/formal/*.sby; do
