@@ -459,45 +459,58 @@ module lrc_rx_store
   // ===========================================================================
   // Data credits count 4-DW units per TLP while the ring packs DWs, so the
   // credit of each released write is held until the ring frees its last DW.
+  // The pop comes back from lrc_order late in the cycle, so a popped write
+  // enters the FIFO from a register one cycle later. The posted head is held
+  // back while that register would take the last free entry. The header credit
+  // of the pop is not delayed.
   typedef struct packed {
     ring_ptr_t  end_ptr;
     logic [8:0] credits;
   } data_return_t;
 
-  logic               return_in_ready;
-  logic               return_push;
-  data_return_t       return_push_data;
-  logic               return_valid;
-  data_return_t       return_head;
-  logic               return_pop;
-  ring_ptr_t          free_distance;
-  // verilator lint_off UNUSEDSIGNAL
-  // the FIFO is gated through in_ready, its count is not needed
-  logic         [6:0] return_count;
-  // verilator lint_on UNUSEDSIGNAL
+  localparam int unsigned RETURN_DEPTH = 64;
+  localparam int unsigned RETURN_COUNT_BITS = $clog2(RETURN_DEPTH + 1);
 
-  assign posted_head_valid = posted_queue_valid && return_in_ready;
-  assign return_push = posted_head_pop && hdr_has_data(
-      posted_queue_head.hdr.fmt_type
-  ) && !hdr_is_msg(
-      posted_queue_head.hdr.fmt_type
-  );
-  assign return_push_data = '{
-          end_ptr:
-          posted_queue_head.ring_pos
-          +
-          ring_ptr_t
-          '(
-          hdr_length_dw(posted_queue_head.hdr.length)
-          ),
-          credits: 9'((hdr_length_dw(posted_queue_head.hdr.length) + 11'd3) >> 2)
-      };
+  logic                                 return_in_ready;
+  logic                                 return_room;
+  logic                                 return_push;  // write popped in the last cycle
+  data_return_t                         return_push_data;
+  logic                                 return_valid;
+  data_return_t                         return_head;
+  logic                                 return_pop;
+  ring_ptr_t                            free_distance;
+  logic         [RETURN_COUNT_BITS-1:0] return_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_push <= 1'b0;
+    end else if (drain.link_reset) begin
+      return_push <= 1'b0;
+    end else begin
+      return_push <= posted_head_pop && hdr_has_data(
+          posted_queue_head.hdr.fmt_type
+      ) && !hdr_is_msg(
+          posted_queue_head.hdr.fmt_type
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    return_push_data.end_ptr <= posted_queue_head.ring_pos + ring_ptr_t'(hdr_length_dw(
+        posted_queue_head.hdr.length
+    ));
+    return_push_data.credits <= 9'((hdr_length_dw(posted_queue_head.hdr.length) + 11'd3) >> 2);
+  end
+
+  assign return_room = return_in_ready &&
+      !(return_push && return_count == RETURN_COUNT_BITS'(RETURN_DEPTH - 1));
+  assign posted_head_valid = posted_queue_valid && return_room;
   assign free_distance = posted_ring_free_ptr - return_head.end_ptr;
   assign return_pop = return_valid && free_distance <= ring_ptr_t'(RING_DWS_POSTED);
 
   lrc_fifo #(
       .T    (data_return_t),
-      .DEPTH(64)
+      .DEPTH(RETURN_DEPTH)
   ) u_data_return (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -616,6 +629,11 @@ module lrc_rx_store
   // ===========================================================================
   // RECEIVE CREDITS
   // ===========================================================================
+  // The posted pop arrives late, so it only picks between two sums made ahead.
+  logic [7:0] p_hdr_base;
+
+  assign p_hdr_base = p_hdr_alloc + p_hdr_dropped + 8'(message_valid);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p_hdr_alloc   <= P_HDR_CREDITS;
@@ -628,7 +646,7 @@ module lrc_rx_store
       np_hdr_alloc  <= NP_HDR_CREDITS;
       np_data_alloc <= NP_DATA_CREDITS;
     end else begin
-      p_hdr_alloc <= p_hdr_alloc + p_hdr_dropped + 8'(posted_head_pop) + 8'(message_valid);
+      p_hdr_alloc <= posted_head_pop ? p_hdr_base + 8'd1 : p_hdr_base;
       p_data_alloc <= p_data_alloc + p_data_dropped +
           (return_pop ? 12'(return_head.credits) : 12'd0);
       np_hdr_alloc <= np_hdr_alloc + np_hdr_dropped + 8'(np_credit_return) + 8'(reject_pop);
@@ -678,6 +696,9 @@ module lrc_rx_store
   // the order side pops only valid heads
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       posted_head_pop |-> posted_head_valid);
+  // a registered pop always finds room in the data credit FIFO
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
+      return_push |-> return_in_ready);
 `endif
 
 endmodule
