@@ -1212,14 +1212,19 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - The uncorrectable case still stops the beat and triggers containment.
        The count is a health indication, not an exact error log.
    * - KI-67
-     - A one-cycle delay in returning posted header credits from ``lrc_rx_tl``
-       (a registered posted pop, tried on a copy for the port path of KI-30)
-       made ``random_errors_s23`` time out two CPU reads, with no MRd leaving
-       the root port for about 8,000 cycles. The cause was not found.
+     - With the whole posted pop of ``lrc_rx_tl`` registered, which also
+       returned each posted header credit one cycle later (tried on a copy),
+       ``random_errors_s23`` timed out two CPU reads, with no MRd leaving the
+       root port for about 8,000 cycles, the completion timeout of the error
+       runs. The cause was not found.
      - verification limit
-     - The product does not have the registered pop, and the test passes on
-       it. The result suggests a sensitivity of the credit or NP issue logic
-       to credit timing that no test shows on the product.
+     - The product registers only the entry of a popped write into the
+       posted data credit FIFO, and the header credit still returns in the
+       cycle of the pop. ``random_errors_s23`` passes with it, as do the
+       other tests of ``test_top_random.py`` (initial-state runs included),
+       ``test_top_basic.py`` and ``test_top_dma.py``. The failing variant was
+       not traced, so a sensitivity of the credit or NP issue logic to the
+       timing of the header credit is still possible.
    * - KI-68
      - A device write that ends on the link less than 16 cycles before or
        after the APB write of a new MSI window can be classed by either
