@@ -33,6 +33,7 @@ class RxBench:
         self.ready_p = {"write": write_ready_p, "read": read_ready_p, "cpl": cpl_ready_p,
                         "reject": reject_ready_p}
         self.hold = {"write": False, "read": False, "cpl": False, "reject": False}
+        self.ring_hold = {"posted": False, "cpl": False}
         self.got = {"writes": [], "intx": [], "reads": [], "cpls": [], "rejects": [],
                     "messages": [], "errors": [], "err_bits": set()}
         self.posted_jobs = deque()
@@ -259,7 +260,7 @@ class RxBench:
         jobs = self.posted_jobs if kind == "posted" else self.cpl_jobs
         while True:
             await RisingEdge(dut.clk)
-            if not jobs:
+            if not jobs or self.ring_hold[kind]:
                 continue
             if kind == "posted":
                 address, length, ring_pos, no_write, msi = jobs.popleft()
@@ -648,6 +649,24 @@ async def test_data_credit_overflow(dut):
     bench.hold["write"] = False
     await bench.wait_idle()
     assert len(bench.got["writes"]) == P_DATA // 32, len(bench.got["writes"])
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def test_data_return_full(dut):
+    """Popped writes whose ring data is not freed fill the 64-entry data credit FIFO exactly."""
+    rng = random.Random(17)
+    settings = Settings()
+    bench = RxBench(dut, settings, rng, write_ready_p=1.0)
+    bench.ring_hold["posted"] = True
+    await bench.start()
+    packets = [Packet(mwr(rng, 1)) for _ in range(80)]
+    await bench.send(pack(packets, rng))
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+    assert len(bench.all_jobs) == 64, f"{len(bench.all_jobs)} writes left with the ring held"
+    bench.ring_hold["posted"] = False
+    await bench.wait_idle()
+    bench.check(expect_all(packets, settings, bench.expected_tags))
 
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
