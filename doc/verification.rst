@@ -550,6 +550,47 @@ coverage notes describe.
        must be used again
      - none
      - where requests meet
+   * - ``release_held_at_containment``
+     - Four 512-byte reads on IDs 0 to 3, answered in 64-byte completions taken
+       in turn, with RREADY low half the time. Read 0 and half of read 1 are
+       completed ahead of a device write whose B the host holds, the rest
+       behind it, then ERR_FATAL. Every beat fed by a completion behind the
+       write is SLVERR with all-ones, the others the device's bytes until
+       the first SLVERR, each read answered once within the bound. After the
+       release the same IDs read fresh data
+     - none
+     - containment, where requests meet
+   * - ``release_held_at_link_down``
+     - As ``release_held_at_containment`` with the link going down instead of
+       ERR_FATAL
+     - none
+     - containment, resets
+   * - ``release_two_per_beat_s91`` .. ``_s93``
+     - 160 reads of one or two DWs on ten IDs in rounds of 40, with RREADY low
+       20 to 60 % of cycles. Each round's completions are sent at once in
+       random tag order, two per link beat. Every read answered once, in AR
+       order per ID, with the device's bytes and within the bound
+     - none
+     - DR-8, ordering
+   * - ``release_back_to_back_s95``, ``_s96``
+     - 64 one-DW reads on 64 IDs, completed two per link beat in random order,
+       first with RREADY high and then low 30 or 50 % of cycles. R is never
+       idle while a read whose last completion ended 12 or more cycles before
+       waits, so it carries one beat in every cycle with RREADY high, and the
+       first beat comes within 12 cycles. Expected failures (KI-89)
+     - none
+     - throughput, latency target
+   * - ``release_late_completion_at_expiry``
+     - Timeout 1,024. A one-DW read completed in every cycle from 44 before
+       to 4 after its AR plus the timeout, with a healthy read's completion in
+       the same link beat. Each read answered once, SLVERR for a completion
+       that ends at or past AR plus the timeout, OKAY only without
+       CPL_TIMEOUT and UNEXPECTED_CPL, SLVERR only with CPL_TIMEOUT, and the
+       outcomes in the order data, accepted, discarded. Then 256 reads cycle
+       the read tags with fresh data, and every tag of a late read is taken
+       again
+     - none
+     - where requests meet, answer bound
    * - ``random_traffic_s11`` .. ``random_traffic_s41``
      - Four CPU and three device threads with random sizes, alignments,
        backpressure on every channel and the link, and MPS, strict mode, the
@@ -674,6 +715,12 @@ Each measurement prints one line ``MEASURE <name> <value> <unit> target
    * - ``r_back_to_back_releases_<kind>_cpl_to_r``
      - at most 12 cycles
      - the same tests
+   * - ``release_back_to_back_s<seed>_<kind>_rate``
+     - at least 1 beat per cycle with RREADY high
+     - ``release_back_to_back_s95``, ``_s96`` (``open`` and ``random``)
+   * - ``release_back_to_back_s<seed>_<kind>_idle``
+     - 0
+     - the same tests, cycles with R idle while a completed read waits
    * - ``cpl_to_r_latency_split``, ``cpl_to_r_latency_split_<size>b_<case>``
      - at most 12 cycles
      - ``latency_cpl_to_r_split``
@@ -858,9 +905,10 @@ Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
 expected failure with the same reason. The expected failures at the time of
 writing are ``test_copy_for_reused_tag`` (KI-11) and
-``test_expiry_during_burst`` (KI-61) in ``dv/unit/outbound``, and
+``test_expiry_during_burst`` (KI-61) in ``dv/unit/outbound``,
 ``r_back_to_back_releases_aligned`` and ``_unaligned`` in
-``dv/top/test_top_perf.py`` (KI-60).
+``dv/top/test_top_perf.py`` (KI-60), and ``release_back_to_back_s95`` and
+``_s96`` in ``dv/top/test_top_release.py`` (KI-89).
 
 The kind of each line is one of these:
 
@@ -1264,6 +1312,32 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - not built
      - The three LCRC lanes are instances of one module. Grouping them into
        one submodule would let the scheme take them as a block.
+   * - KI-89
+     - One-DW reads on 64 IDs whose completions arrive two per link beat leave
+       R idle while completed reads wait. With RREADY high the 64 beats take
+       100 cycles (0.64 beats per cycle, 36 idle cycles, the first four right
+       after the first beat), and with RREADY low 30 or 50 % of cycles R
+       takes 0.75 and 0.85 beats per cycle with RREADY high
+       (``release_back_to_back_s95`` and ``_s96``, expected failures).
+     - defect
+     - The specification has R carry one beat per cycle and idle only ahead
+       of an expiry, and ``lrc_order`` passes one completion a cycle, so these
+       reads should leave one per cycle. The figures come from
+       ``.venv/bin/python -m pytest -q dv/top/test_top_release.py`` on this
+       version, not from a ``make test`` run.
+   * - KI-90
+     - The release tests see the release lookahead only through R. A
+       completion held back by its stamp is the only kind of completion that
+       waits committed and unreleased at a drain, and the late completion
+       test decides only that a completion ending at or past AR plus the
+       timeout gets SLVERR, because the specification places the deadline
+       before the timeout without fixing it.
+     - verification limit
+     - Between the model's data and SLVERR limits the tests check that the
+       response agrees with ``CPL_TIMEOUT`` and ``UNEXPECTED_CPL`` and that
+       the outcomes follow in time order. The idle count of the back-to-back
+       test takes a read as waiting from 12 cycles after its last completion,
+       the completion to RVALID target.
 
 Not covered
 -----------

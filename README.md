@@ -142,8 +142,9 @@ it holds no data.
 This version is not release 1.0. In the way are the timing misses above
 (KI-29, KI-30) and the full design timed from one version, the layout of
 every unit but `lrc_regs`, `lrc_cfg` and `lrc_err`, the gate-level run on
-netlists of this version (KI-58), and the idle R cycle after the first beat
-of a read answered by its release (KI-60). The known issues are listed in
+netlists of this version (KI-58), the idle R cycle after the first beat
+of a read answered by its release (KI-60), and the idle R cycles between
+one-beat reads whose completions arrive back to back (KI-89). The known issues are listed in
 `doc/verification.rst`, each with its kind. The only one that can return
 wrong data to the host is KI-11, a completion that a device sends twice for a
 tag that was since reused, which PCI Express gives a root port no means to
