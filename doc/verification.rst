@@ -904,10 +904,9 @@ Known issues
 Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
 expected failure with the same reason. The expected failures at the time of
-writing are ``test_copy_for_reused_tag`` (KI-11) and
-``test_expiry_during_burst`` (KI-61) in ``dv/unit/outbound``,
-``r_back_to_back_releases_aligned`` and ``_unaligned`` in
-``dv/top/test_top_perf.py`` (KI-60), and ``release_back_to_back_s95`` and
+writing are ``test_copy_for_reused_tag`` (KI-11) in ``dv/unit/outbound``,
+``r_back_to_back_releases_aligned`` and ``_unaligned``
+in ``dv/top/test_top_perf.py`` (KI-60), and ``release_back_to_back_s95`` and
 ``_s96`` in ``dv/top/test_top_release.py`` (KI-89).
 
 The kind of each line is one of these:
@@ -1207,17 +1206,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        target is met (63.0 B per cycle). A fix keeps a direct-loaded burst one
        ring read ahead of its plan, which needs the second beat's lines and
        the next tag's fields a cycle earlier than today.
-   * - KI-61
-     - ``test_expiry_during_burst`` (``dv/unit/outbound``) is an expected
-       failure. With R at one beat per cycle its traffic lets reads to the
-       dead device hold 244 of the 248 read tags, so two reads to the healthy
-       device wait past their deadline for tags and are answered SLVERR, which
-       the test's own model does not foresee.
-     - verification limit
-     - The specification answers SLVERR for a read whose deadline passes
-       before all its tags complete, so the design is right and the test's
-       model must learn the case. The tags held and the ring reservation were
-       followed cycle by cycle in the failing run.
    * - KI-62
      - The read load rule compares a read's last beat with the deadline of the
        oldest read not yet loaded only, not with the earliest deadline of all

@@ -1,10 +1,11 @@
 import random
 import re
+from collections import defaultdict
 
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from unit.outbound.outbound_env import OKAY, SLVERR, Tb
+from unit.outbound.outbound_env import ALL_ONES, OKAY, SLVERR, Tb
 
 MEM32 = 0x4000_0000
 PCIE32 = 0x8000_0000  # where the first memory window lands on the link
@@ -105,12 +106,66 @@ async def test_expiry_behind_queue_unsent(dut):
     await expiry_behind_queue(dut, sent=False)
 
 
-# Expected failure. With R at one beat per cycle this traffic lets dead reads
-# hold 244 of the 248 read tags, so two live reads wait for tags past their
-# timeout and are answered SLVERR, which the model does not foresee.
-@cocotb.test(timeout_time=120, timeout_unit="us", expect_fail=True)
+def burst_answers(tb, dead_ids, guard=2):
+    """Response each read of test_expiry_during_burst must get, from its MRds and their releases.
+
+    A read expires at its AR plus the timeout less 8 and its beats. It gets its
+    data when every tag has completed by then and SLVERR otherwise, which
+    includes a read still waiting for tags, so a read to the healthy device
+    can time out while dead reads hold the tags. Completions within guard
+    cycles of the expiry allow either answer. MRds leave in AR order, so each
+    is given to the oldest read whose next block it is. A read is passed over
+    once it has expired, because an MRd sent later cannot complete it in time.
+    """
+    reads = []
+    for ar in tb.ar_log:
+        blocks = max(1, ar["beats"] * 64 // 128)
+        first = ar["address"] - MEM32 + PCIE32
+        expiry = ar["cycle"] + tb.timeout - 8 - ar["beats"]
+        reads.append(dict(ar, blocks=[first + 128 * k for k in range(blocks)], requests=[], expiry=expiry))
+    position = 0
+    for request in tb.np_log:
+        while position < len(reads):
+            read = reads[position]
+            taken = len(read["requests"])
+            if taken < len(read["blocks"]) and read["blocks"][taken] == request["address"] \
+                    and request["cycle"] <= read["expiry"]:
+                break
+            position += 1
+        if position == len(reads):
+            tb.check(False, f"MRd at {request['address']:#x} tag {request['tag']} fits no read in AR order")
+            break
+        reads[position]["requests"].append(request)
+
+    # the release that brings the last byte of each tag
+    finals = defaultdict(list)
+    for cycle, completion in tb.released:
+        if completion["byte_count"] == 4 * len(completion["data"]):
+            finals[completion["tag"]].append(cycle)
+    for read in reads:
+        expiry = read["expiry"]
+        done = []
+        for request in read["requests"]:
+            done.append(next((cycle for cycle in finals[request["tag"]] if cycle > request["cycle"]), None))
+        complete = len(done) == len(read["blocks"]) and None not in done
+        last = max(done) if complete else None
+        if read["id"] in dead_ids or last is None or last > expiry + guard:
+            read["allowed"] = {SLVERR}
+        elif last <= expiry - guard:
+            read["allowed"] = {OKAY}
+        else:
+            read["allowed"] = {OKAY, SLVERR}
+    return reads
+
+
+@cocotb.test(timeout_time=120, timeout_unit="us")
 async def test_expiry_during_burst(dut):
-    """Long dead reads expire while the planner is inside them and R toggles: one answer and report each."""
+    """Long dead reads expire while the planner is inside them and R toggles: one answer and report each.
+
+    With R at one beat per cycle the dead reads can hold nearly every read
+    tag, so reads to the healthy device may wait for tags past their expiry
+    and must then be answered SLVERR as well.
+    """
     timeout = 1200
     tb = Tb(dut, seed=203, timeout=timeout, cpl_latency=(20, 60), bad_rate=0.0, duplicate_rate=0.0)
     await tb.start()
@@ -118,15 +173,24 @@ async def test_expiry_during_burst(dut):
     tb.model.dead_ranges = [(DEAD_LOW, DEAD_HIGH)]
     tb.slow_ranges = [(PCIE32 + 0x20_0000, PCIE32 + 0x24_0000, timeout + 600)]
     dead_ids = {0, 1, 2, 3}
+    beats = defaultdict(list)
+
+    async def record_beats():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.s_axi_rvalid.value) and int(dut.s_axi_rready.value):
+                beats[int(dut.s_axi_rid.value)].append((int(dut.s_axi_rresp.value), int(dut.s_axi_rdata.value)))
+
+    cocotb.start_soon(record_beats())
     for n in range(600):
         if tb.ar_source.count() < 2:
             ident = tb.rng.randint(0, 7)
-            beats = tb.rng.choice([1, 4, 16, 32, 64])
+            length = tb.rng.choice([1, 4, 16, 32, 64])
             if ident in dead_ids:
                 address = DEAD_LOW + 0x1000 * (n % 64)
             else:
                 address = MEM32 + 0x1000 * (n % 32)
-            tb.read(address, beats, ident, 6)
+            tb.read(address, length, ident, 6)
         tb.r_pause(tb.rng.random() < 0.5)
         await RisingEdge(dut.clk)
     while tb.cycle < tb.ar_log[-1]["cycle"] + timeout + 200:
@@ -134,16 +198,48 @@ async def test_expiry_during_burst(dut):
         await RisingEdge(dut.clk)
     tb.r_pause(False)
     await tb.drain_all(4 * timeout)
-    dead = [ar for ar in tb.ar_log if ar["id"] in dead_ids]
-    for r in tb.r_log:
-        tb.check(r["resp"] == (SLVERR if r["id"] in dead_ids else OKAY), f"ID {r['id']} answered {r['resp']}")
+
+    # answers against the rule, beat by beat
+    reads = burst_answers(tb, dead_ids)
+    answered = defaultdict(int)
+    unforeseen = defaultdict(int)
+    for read in reads:
+        mine = beats[read["id"]][answered[read["id"]]:answered[read["id"]] + read["beats"]]
+        answered[read["id"]] += read["beats"]
+        responses = {resp for resp, _ in mine}
+        if len(mine) != read["beats"] or len(responses) != 1 or not responses <= read["allowed"]:
+            tb.check(False, f"ID {read['id']} read at {read['address']:#x} accepted at {read['cycle']}, expiry "
+                            f"{read['expiry']}: responses {sorted(responses)} on {len(mine)} beats, allowed "
+                            f"{sorted(read['allowed'])}")
+        if responses == {SLVERR} and SLVERR in read["allowed"] and read["id"] not in dead_ids:
+            tb.check(all(data == ALL_ONES for _, data in mine), f"ID {read['id']} SLVERR beat without all-ones")
+            unforeseen[(read["id"], read["address"])] += read["beats"]
+
+    # The stand-in's own model expects the data of every healthy read, so its
+    # complaints about the SLVERR answers checked above are taken out.
+    for (ident, address), count in unforeseen.items():
+        text = f"R resp {SLVERR} expected {OKAY} id {ident} address {address:#x}"
+        for _ in range(count):
+            match = next((error for error in tb.errors if error.endswith(": " + text)), None)
+            if match is not None:
+                tb.errors.remove(match)
+    slverr = [read for read in reads if read["allowed"] == {SLVERR}]
+    either = [read for read in reads if read["allowed"] == {OKAY, SLVERR}]
+    live_slverr = [read for read in slverr if read["id"] not in dead_ids]
+    dead = [read for read in reads if read["id"] in dead_ids]
+    dut._log.info("%d reads, %d dead, %d healthy reads past their expiry without all tags %s, %d either way",
+                  len(reads), len(dead), len(live_slverr),
+                  [(read["id"], read["cycle"], read["beats"]) for read in live_slverr], len(either))
     tb.check(len(dead) >= 10, f"only {len(dead)} dead reads")
-    tb.check(len(probe.reports) == len(dead), f"{len(probe.reports)} timeout reports for {len(dead)} dead reads")
+    tb.check(len(slverr) <= len(probe.reports) <= len(slverr) + len(either),
+             f"{len(probe.reports)} timeout reports for {len(slverr)} reads that must time out and "
+             f"{len(either)} that may")
+
     # every read due by a cycle has been reported by then
-    dues = sorted(ar["cycle"] + timeout for ar in dead)
+    dues = sorted(read["cycle"] + timeout for read in slverr)
     reports = sorted(probe.reports)
     late = [reports[k] - due for k, due in enumerate(dues) if k < len(reports)]
-    dut._log.info("%d dead reads, k-th report against k-th due %s", len(dead), late)
+    dut._log.info("k-th report against k-th due %s", late)
     tb.check(all(x <= 0 for x in late), f"timeout reported after it was due: {late}")
     await tb.cycles(2 * timeout)
     tb.check(int(dut.quarantine_count.value) == 0, f"{int(dut.quarantine_count.value)} tags still quarantined")
