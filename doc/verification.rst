@@ -565,13 +565,24 @@ coverage notes describe.
        ERR_FATAL
      - none
      - containment, resets
-   * - ``release_two_per_beat_s91`` .. ``_s93``
+   * - ``release_two_per_beat_s91`` .. ``_s94``
      - 160 reads of one or two DWs on ten IDs in rounds of 40, with RREADY low
        20 to 60 % of cycles. Each round's completions are sent at once in
-       random tag order, two per link beat. Every read answered once, in AR
-       order per ID, with the device's bytes and within the bound
+       random tag order, two per link beat, and in ``_s94`` 2 % of the
+       device's TLPs are corrupted, nullified copies or duplicates. Every read
+       answered once, in AR order per ID, with the device's bytes and within
+       the bound
      - none
-     - DR-8, ordering
+     - DR-8, ordering, error recovery
+   * - ``release_behind_posted_writes_s97``, ``_s98``
+     - Three rounds of twelve reads of 4 to 512 bytes on their own IDs, whose
+       64-byte completions come in random tag order with a device write
+       before one in four, and the host's B delayed 60 to 400 cycles. Every
+       read gets the device's bytes within the bound, and every R beat
+       follows the B of each write that the completions feeding it arrived
+       behind
+     - none
+     - ordering
    * - ``release_back_to_back_s95``, ``_s96``
      - 64 one-DW reads on 64 IDs, completed two per link beat in random order,
        first with RREADY high and then low 30 or 50 % of cycles. R is never

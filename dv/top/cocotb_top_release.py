@@ -7,6 +7,7 @@ from cocotb.triggers import RisingEdge
 from cocotb_top_contain import SLOW_DISABLE, after_contain, edge_cycle
 from cocotb_top_errors import fill
 from cocotb_top_timeout import answer_of, data_of, quiet_errors, watch_r_stalls
+from env.link_model import LinkConfig
 from env.ltssm import signal_bit
 from env.tlp import ERR_FATAL, MSG_ROUTE_RC, decode, msg_tlp
 from model.refmodel import OKAY, SLVERR, ReadAnswerModel, beat_lanes
@@ -329,8 +330,11 @@ def paired_ends(tb, sent, since):
     return sum(1 for earlier, later in zip(ends, ends[1:]) if earlier is not None and earlier == later)
 
 
-async def two_per_beat(dut, name, seed):
-    tb = Testbench(dut, seed=seed)
+async def two_per_beat(dut, name, seed, faults=0.0):
+    """Rounds of small reads whose completions come two per link beat. With faults, that share of the
+    device's TLPs is sent with a bad LCRC, nullified ahead of its real copy or sent twice."""
+    config = LinkConfig(name="device", seed=seed, corrupt_out=faults, nullify_out=faults, duplicate_out=faults)
+    tb = Testbench(dut, link_config=config, seed=seed)
     rng = random.Random(seed)
     tb.driver.log_rx_ends = True
     await tb.bring_up(timeout_cycles=TIMEOUT)
@@ -360,6 +364,101 @@ async def two_per_beat(dut, name, seed):
                 name, 100 * low, pairs)
     if pairs < PAIR_ROUNDS * PAIR_BATCH // 4:
         errors.append(f"only {pairs} completions shared a beat with the one before, so the stimulus missed")
+    if faults:
+        injected = {key: tb.link.stats[key] for key in ("tx_corrupted", "tx_nullified", "tx_duplicates")}
+        tb.log.info("%s: link faults %s", name, injected)
+        if not all(injected.values()):
+            errors.append(f"link faults {injected}, so the stimulus missed a kind")
+    errors += tb.final_errors()
+    assert not errors, "\n".join(errors[:16])
+
+
+# COMPLETIONS HELD BEHIND POSTED WRITES
+POSTED_ROUNDS = 3
+POSTED_READS = 12
+POSTED_BASE = MEM_WINDOW + 0x50000
+POSTED_WRITES = HOST_BUFFER + 0x8000
+
+
+def posted_batch(tb, rng, round_):
+    """Reads of one DW to 512 bytes on their own IDs, each at its own 1 KB."""
+    reads = []
+    for axi_id in range(POSTED_READS):
+        address = POSTED_BASE + PAGE * round_ + 0x400 * (axi_id % 4) + PAGE * POSTED_ROUNDS * (axi_id // 4)
+        size = rng.choice((4, 64, 256, 512))
+        reads.append(small_read(tb, axi_id, address, 4) if size == 4 else new_read(tb, axi_id, address, size))
+    return reads
+
+
+def mixed_order(rng, queues):
+    """Completions of several tags in random order, each tag's own in address order."""
+    queues = [list(queue) for queue in queues if queue]
+    order = []
+    while queues:
+        queue = rng.choice(queues)
+        order.append(queue.pop(0))
+        if not queue:
+            queues.remove(queue)
+    return order
+
+
+async def behind_posted_writes(dut, name, seed):
+    """Completions in random tag order with device writes between them, and B delayed by the host, so that
+    completions wait committed behind writes and are then released in bursts as the B come."""
+    tb = Testbench(dut, seed=seed)
+    rng = random.Random(seed)
+    tb.driver.log_rx_ends = True
+    await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
+    tb.track_inbound()
+    tb.port.swallow_requests = True
+    tb.set_device_bytes(tb.outbound.decode(POSTED_BASE).address, fill(seed, 4 * POSTED_ROUNDS * PAGE))
+    stalls = StallLog(tb)
+    RandomReady(tb, seed, rng.choice((0.0, 0.3)))
+    tb.host.b_delay = rng.choice((60, 200, 400))
+    model = ReadAnswerModel(TIMEOUT)
+    errors = []
+    writes = 0
+    for round_ in range(POSTED_ROUNDS):
+        reads = posted_batch(tb, rng, round_)
+        for read in reads:
+            issue(tb, read)
+        await capture_mrds(tb, reads)
+        owner = {}
+        queues = []
+        for read in reads:
+            for raw in read.mrds:
+                pieces = tb.completion_pieces(raw, data_of(tb), PIECE)
+                queues.append(pieces)
+                for piece in pieces:
+                    owner[id(piece)] = read
+        stamps = {}
+        for completion in mixed_order(rng, queues):
+            if rng.random() < 0.25:
+                tb.device_write(POSTED_WRITES + 64 * (writes % 64), fill(writes, 64))
+                writes += 1
+            read = owner[id(completion)]
+            stamps[id(completion)] = tb.ordering.stamp()
+            tb.port.send_direct(completion)
+            read.completions.append(completion)
+            if rng.random() < 0.2:
+                await tb.cycles(rng.randrange(1, 30))
+        for read in reads:
+            await tb.within(read.task, 2 * TIMEOUT, f"round {round_}: read ID {read.axi_id}")
+            errors += [f"round {round_}: {error}" for error in answer_errors(tb, model, read, stalls)]
+
+            # every beat after the B of each write that its completions arrived behind
+            request = answer_of(tb, read)
+            if request is None:
+                continue
+            by_block = {piece_block(read, raw): stamps[id(raw)] for raw in read.completions}
+            for (lane, offset, count), cycle in zip(beat_lanes(read.address, read.beat_size, read.size),
+                                                    request.beat_cycles):
+                blocks = {(read.pcie + offset + k) & ~(PIECE - 1) for k in range(count)}
+                tb.ordering.completion_to_r(cycle, max(by_block[block] for block in blocks))
+    tb.log.info("%s: B delay %d, %d device writes, ordering checks %s", name, tb.host.b_delay, writes,
+                dict(tb.ordering.checked))
+    if tb.ordering.checked["completion R"] < POSTED_ROUNDS * POSTED_READS:
+        errors.append(f"only {tb.ordering.checked['completion R']} R beats checked against the write order")
     errors += tb.final_errors()
     assert not errors, "\n".join(errors[:16])
 
@@ -605,9 +704,14 @@ def register(name, body):
     globals()[name] = cocotb.test(name=name)(test)
 
 
-for pair_seed in (91, 92, 93):
+for pair_seed, pair_faults in ((91, 0.0), (92, 0.0), (93, 0.0), (94, 0.02)):
     register(f"release_two_per_beat_s{pair_seed}",
-             lambda dut, seed=pair_seed: two_per_beat(dut, f"release_two_per_beat_s{seed}", seed))
+             lambda dut, seed=pair_seed, faults=pair_faults: two_per_beat(dut, f"release_two_per_beat_s{seed}",
+                                                                          seed, faults))
+
+for posted_seed in (97, 98):
+    register(f"release_behind_posted_writes_s{posted_seed}",
+             lambda dut, seed=posted_seed: behind_posted_writes(dut, f"release_behind_posted_writes_s{seed}", seed))
 
 for burst_seed in (95, 96):
     register(f"release_back_to_back_s{burst_seed}",

@@ -11,7 +11,8 @@ KNOWN = {
 TESTS = [
     "release_held_at_containment",
     "release_held_at_link_down",
-    *[f"release_two_per_beat_s{seed}" for seed in (91, 92, 93)],
+    *[f"release_two_per_beat_s{seed}" for seed in (91, 92, 93, 94)],
+    *[f"release_behind_posted_writes_s{seed}" for seed in (97, 98)],
     *[f"release_back_to_back_s{seed}" for seed in (95, 96)],
     "release_late_completion_at_expiry",
 ]
