@@ -565,10 +565,19 @@ coverage notes describe.
        ERR_FATAL
      - none
      - containment, resets
+   * - ``release_stream_at_containment``
+     - 64 one-DW reads on 64 IDs completed two per link beat in random order,
+       with ERR_FATAL sent after half of them and RREADY low 40 % of cycles.
+       Each read answered once, SLVERR with all-ones when its completion ends
+       after the disable request, and the same IDs read fresh data after the
+       release
+     - none
+     - containment, where requests meet
    * - ``release_two_per_beat_s91`` .. ``_s94``
      - 160 reads of one or two DWs on ten IDs in rounds of 40, with RREADY low
        20 to 60 % of cycles. Each round's completions are sent at once in
-       random tag order, two per link beat, and in ``_s94`` 2 % of the
+       random tag order, two per link beat, one round waits whole behind
+       RREADY held low, and in ``_s94`` 2 % of the
        device's TLPs are corrupted, nullified copies or duplicates. Every read
        answered once, in AR order per ID, with the device's bytes and within
        the bound

@@ -295,11 +295,82 @@ async def release_held_at_link_down(dut):
     await held_at_drain(dut, "release_held_at_link_down", "link_down")
 
 
+# A DRAIN AMONG BACK-TO-BACK RELEASES
+STREAM_READS = 64
+STREAM_BASE = MEM_WINDOW + 0x70000
+
+
+@cocotb.test()
+async def release_stream_at_containment(dut):
+    """ERR_FATAL in the middle of 64 one-DW completions sent two per link beat, with RREADY random.
+
+    Completions ahead of the message may be answered with their data or
+    SLVERR, those that end after the disable request only with SLVERR, and
+    each read exactly once. After the release the same IDs read fresh data.
+    """
+    tb = Testbench(dut, ltssm=SLOW_DISABLE, seed=63)
+    rng = random.Random(63)
+    tb.driver.log_rx_ends = True
+    await tb.bring_up(timeout_cycles=TIMEOUT)
+    tb.port.swallow_requests = True
+    tb.set_device_bytes(tb.outbound.decode(STREAM_BASE).address, fill(63, 2 * PAGE))
+    stalls = StallLog(tb)
+    RandomReady(tb, 63, low=0.4)
+    model = ReadAnswerModel(TIMEOUT)
+    reads = [small_read(tb, axi_id, STREAM_BASE + 64 * axi_id, 4) for axi_id in range(STREAM_READS)]
+    for read in reads:
+        issue(tb, read)
+    await capture_mrds(tb, reads)
+    await tb.cycles(600)
+
+    # The message goes between the two halves, so completions are on the link on both sides of it
+    order = [(read, raw) for read in reads for raw in read.mrds]
+    rng.shuffle(order)
+    start = tb.cycle
+    fatal = msg_tlp(ERR_FATAL, requester_id=DEVICE_ID, routing=MSG_ROUTE_RC)
+    for position, (read, raw) in enumerate(order):
+        if position == len(order) // 2:
+            tb.device_send(fatal)
+        read.completions.append(tb.complete_request_raw(raw, data_of(tb)))
+    await tb.wait_for(lambda: disable_rise(tb, start) is not None, 2000, "link_disable_req after ERR_FATAL")
+    contained = disable_rise(tb, start)
+    for read in reads:
+        await tb.within(read.task, 2 * TIMEOUT, f"read ID {read.axi_id} answered")
+
+    errors = []
+    for read in reads:
+        errors += answer_errors(tb, model, read, stalls, contained)
+    ends = [completion_end(tb, read) for read in reads]
+    answers = [answer_of(tb, read) for read in reads if answer_of(tb, read)]
+    okay = sum(answer.responses == [OKAY] for answer in answers)
+    after = sum(end is not None and end >= contained for end in ends)
+    tb.log.info("ERR_FATAL ends at %s, disable request at %d, %d reads answered with data, %d completions "
+                "ended after the disable request", tb.rx_end(fatal), contained, okay, after)
+    if not okay or okay == len(reads):
+        errors.append(f"{okay} of {len(reads)} reads answered with data, so the drain missed the stream")
+    status, more = await after_contain(tb)
+    errors += more
+    if not status & tb.reg("LRC_CONTAIN_STA_CAUSE_MESSAGE"):
+        errors.append(f"CONTAIN_STATUS {status:#x} without CAUSE_MESSAGE")
+
+    fresh = [small_read(tb, axi_id, STREAM_BASE + PAGE + 64 * axi_id, 4) for axi_id in range(STREAM_READS)]
+    for read in fresh:
+        issue(tb, read)
+    await capture_mrds(tb, fresh)
+    send_shuffled(tb, rng, fresh)
+    for read in fresh:
+        await tb.within(read.task, 2 * TIMEOUT, f"read ID {read.axi_id} after the release")
+        errors += [f"after the release: {error}" for error in answer_errors(tb, model, read, stalls)]
+    errors += tb.final_errors()
+    assert not errors, "\n".join(errors[:16])
+
+
 # TWO COMPLETIONS IN ONE LINK BEAT
 PAIR_ROUNDS = 4
 PAIR_BATCH = 40
 PAIR_IDS = 10
 PAIR_BASE = MEM_WINDOW + 0x40000
+HELD_ROUND = 2
 
 
 def pair_batch(tb, rng, round_):
@@ -342,7 +413,7 @@ async def two_per_beat(dut, name, seed, faults=0.0):
     tb.set_device_bytes(tb.outbound.decode(PAIR_BASE).address, fill(seed, PAIR_ROUNDS * PAGE))
     stalls = StallLog(tb)
     low = rng.choice((0.2, 0.4, 0.6))
-    RandomReady(tb, seed, low)
+    ready = RandomReady(tb, seed, low)
     model = ReadAnswerModel(TIMEOUT)
     errors = []
     pairs = 0
@@ -354,6 +425,14 @@ async def two_per_beat(dut, name, seed, faults=0.0):
         await capture_mrds(tb, batch)
         since = tb.cycle
         sent = send_shuffled(tb, rng, batch)
+
+        # One round waits whole behind RREADY, so every completion is released before R moves
+        if round_ == HELD_ROUND:
+            ready.low = 1.0
+            await tb.wait_for(lambda: None not in [tb.rx_end(raw, since) for raw in sent], 2000,
+                              "completions of the held round on link_rx")
+            await tb.cycles(200)
+            ready.low = low
         for read in batch:
             await tb.within(read.task, 2 * TIMEOUT, f"round {round_}: read ID {read.axi_id} at {read.address:x}")
         pairs += paired_ends(tb, sent, since)

@@ -11,6 +11,7 @@ KNOWN = {
 TESTS = [
     "release_held_at_containment",
     "release_held_at_link_down",
+    "release_stream_at_containment",
     *[f"release_two_per_beat_s{seed}" for seed in (91, 92, 93, 94)],
     *[f"release_behind_posted_writes_s{seed}" for seed in (97, 98)],
     *[f"release_back_to_back_s{seed}" for seed in (95, 96)],
