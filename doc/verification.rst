@@ -1334,9 +1334,10 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        ``.venv/bin/python -m pytest -q dv/top/test_top_release.py`` on this
        version, not from a ``make test`` run.
    * - KI-90
-     - The release tests see the release lookahead only through R. A
-       completion held back by its stamp is the only kind of completion that
-       waits committed and unreleased at a drain, and the late completion
+     - The release tests see the release lookahead only through R. At a
+       drain the unreleased completions are either held back by their stamp
+       or still on their way from ``link_rx`` (``release_stream_at_containment``),
+       and the late completion
        test decides only that a completion ending at or past AR plus the
        timeout gets SLVERR, because the specification places the deadline
        before the timeout without fixing it.

@@ -113,10 +113,10 @@ def allowed_per_beat(tb, model, read, request, contained=None):
     return beats
 
 
-def answer_errors(tb, model, read, stalls, contained=None, name=None):
+def answer_errors(tb, model, read, stalls, contained=None):
     """One read against the answer model: responses per beat, bytes, order inside the burst and the bound."""
     request = answer_of(tb, read)
-    name = name or f"read ID {read.axi_id} at {read.address:x} x{read.size}"
+    name = f"read ID {read.axi_id} at {read.address:x} x{read.size}"
     if request is None:
         return [f"{name}: no answer seen by the monitor"]
     allowed = allowed_per_beat(tb, model, read, request, contained)
@@ -426,7 +426,7 @@ async def two_per_beat(dut, name, seed, faults=0.0):
         since = tb.cycle
         sent = send_shuffled(tb, rng, batch)
 
-        # One round waits whole behind RREADY, so every completion is released before R moves
+        # One round waits whole behind RREADY held low, so its completions pile up before R moves
         if round_ == HELD_ROUND:
             ready.low = 1.0
             await tb.wait_for(lambda: None not in [tb.rx_end(raw, since) for raw in sent], 2000,
