@@ -577,10 +577,9 @@ coverage notes describe.
      - 160 reads of one or two DWs on ten IDs in rounds of 40, with RREADY low
        20 to 60 % of cycles. Each round's completions are sent at once in
        random tag order, two per link beat, one round waits whole behind
-       RREADY held low, and in ``_s94`` 2 % of the
-       device's TLPs are corrupted, nullified copies or duplicates. Every read
-       answered once, in AR order per ID, with the device's bytes and within
-       the bound
+       RREADY held low, and in ``_s94`` 2 % of the device's TLPs are
+       corrupted, nullified copies or duplicates. Every read answered once,
+       in AR order per ID, with the device's bytes and within the bound
      - none
      - DR-8, ordering, error recovery
    * - ``release_behind_posted_writes_s97``, ``_s98``
@@ -925,8 +924,8 @@ Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
 expected failure with the same reason. The expected failures at the time of
 writing are ``test_copy_for_reused_tag`` (KI-11) in ``dv/unit/outbound``,
-``r_back_to_back_releases_aligned`` and ``_unaligned``
-in ``dv/top/test_top_perf.py`` (KI-60), and ``release_back_to_back_s95`` and
+``r_back_to_back_releases_aligned`` and ``_unaligned`` in
+``dv/top/test_top_perf.py`` (KI-60), and ``release_back_to_back_s95`` and
 ``_s96`` in ``dv/top/test_top_release.py`` (KI-89).
 
 The kind of each line is one of these:
@@ -1336,11 +1335,11 @@ No other line is a known corruption of host data or a hang of an AXI channel.
    * - KI-90
      - The release tests see the release lookahead only through R. At a
        drain the unreleased completions are either held back by their stamp
-       or still on their way from ``link_rx`` (``release_stream_at_containment``),
-       and the late completion
-       test decides only that a completion ending at or past AR plus the
-       timeout gets SLVERR, because the specification places the deadline
-       before the timeout without fixing it.
+       or still on their way from ``link_rx``
+       (``release_stream_at_containment``). The late completion test decides
+       only that a completion ending at or past AR plus the timeout gets
+       SLVERR, because the specification places the deadline before the
+       timeout without fixing it.
      - verification limit
      - Between the model's data and SLVERR limits the tests check that the
        response agrees with ``CPL_TIMEOUT`` and ``UNEXPECTED_CPL`` and that
