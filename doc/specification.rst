@@ -182,11 +182,9 @@ inside the same path.
      - ``lrc_order``
      - 1
    * -
-     - ``lrc_tag_tracker``: release, ring read and R register
-     - 3
-   * -
-     - spare
-     - 1
+     - ``lrc_tag_tracker``: release, first beat planned with its ring read,
+       ring lines, R register
+     - 4
 
 The AR path is counted from ARVALID. ``ARREADY`` comes from flops and is
 high ahead of an AR whenever the pacing accepts any length, which is when no
@@ -202,15 +200,24 @@ same cycle, so the check stage of ``lrc_rx_tl`` cannot run ahead of the verdict
 and costs one cycle of its own. The tag tracker pays for it. ``lrc_dl_rx``
 forms the completion lookups of a beat while the beat waits for its verdict and
 sends them to the tag tracker from a register, so the answer meets the beat in
-the check stage of ``lrc_rx_tl`` at no cost in cycles. The release that
-completes the last tag of a read that is the oldest of its AXI ID loads that
-read into the answer planner at once and reads the ring lines of its first beat
-in the same cycle, so RVALID rises three cycles after the release. This holds
-for a read of any number of tags and whichever AXI ID completes first. One ring
-access returns two adjacent lines, so a first beat that spans two lines costs
-no more, and the spare cycle is unused. Any contention is outside the budget,
-including a completion whose tag is not the oldest of its AXI ID, another read
-that is ready to answer, or a busy R channel.
+the check stage of ``lrc_rx_tl`` at no cost in cycles.
+
+``lrc_rx_tl`` reports each completion to the tag tracker in the cycle it
+queues it, at least two cycles before ``lrc_order`` can release it. The
+tracker works out ahead of the release whether the completion ends the last
+open tag of a read and where that read's first beat lies in the ring. The
+release that completes the last tag of a read that is the oldest of its AXI ID
+then loads that read into the answer planner at once, and the planner plans
+the first beat with its ring read in the next cycle, so RVALID rises four
+cycles after the release. This holds for a read of any number of tags and
+whichever AXI ID completes first. One ring access returns two adjacent lines,
+so a first beat that spans two lines costs no more. The fourth cycle is the
+one that a first beat over two lines used to take. Planning the first beat a
+cycle after the release keeps the burst at one ring read per beat from its
+first beat on, so R carries one beat per cycle behind it. Any contention is
+outside the budget, including a completion whose tag is not the oldest of its
+AXI ID, another read that is ready to answer, a busy R channel, or a release
+that the tracker could not resolve ahead.
 
 Resets
 ------

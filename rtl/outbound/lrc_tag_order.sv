@@ -25,11 +25,23 @@ module lrc_tag_order
     input  logic         [               7:0] take_beats,
     input  logic                              complete_valid,
     input  logic         [TAG_INDEX_BITS-1:0] complete_tag,
-    input  logic                              release_valid,        // a release is taken
+    input  logic                              release_valid,        // a release is handled
+    input  logic         [TAG_INDEX_BITS-1:0] release_tag,          // from a register
+    input  logic                              release_matched,      // it met the lookahead
     // verilator lint_off UNUSEDSIGNAL
-    // Status, EP, tag, lower address, length and ring position are read.
+    // Status, EP, lower address, length and ring position are read.
     input  cpl_release_t                      release_info,
     // verilator lint_on UNUSEDSIGNAL
+    // release lookahead
+    input  logic                              next_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Tag, status and lower address are read.
+    input  cpl_release_t                      next_info,
+    // verilator lint_on UNUSEDSIGNAL
+    input  ring_lines_t                       next_lines,
+    input  logic                              next_load,
+    input  logic                              next_done,            // the table's verdict
+    input  logic                              held_ready,           // resolved, no late release
     // offer to the planner
     output logic                              offer_valid,
     output logic                              offer_ready,
@@ -47,6 +59,7 @@ module lrc_tag_order
     output logic         [TAG_INDEX_BITS-1:0] direct_tag,
     output logic         [              31:0] direct_deadline,
     output ring_lines_t                       direct_lines,
+    output logic                              direct_confirm,       // the release is the one resolved
     input  logic                              direct_take,
     // the request in the planner
     input  logic                              busy_valid,
@@ -528,52 +541,100 @@ module lrc_tag_order
   // ===========================================================================
   // FIRST BEAT AT THE RELEASE
   // ===========================================================================
-  tag_t  release_tag;
   slot_t release_slot;
   logic  release_first_tag;
   logic  release_good;
-  logic  direct_lines_ok;
+  tag_t  coming_tag;
+  slot_t coming_slot;
+  logic  coming_owned;
+  logic  coming_lines_ok;
+  ring_lines_t coming_first;
 
-  assign release_tag = release_info.hdr.tag[TAG_INDEX_BITS-1:0];
   assign release_slot = tag_slot[release_tag];
   assign release_first_tag = owned[release_tag] && release_tag < tag_t'(NP_BASE) &&
                              first_tag[release_slot] == release_tag;
+
+  assign coming_tag = tag_t'(next_info.hdr.tag);
+  assign coming_slot = tag_slot[coming_tag];
 
   lrc_tag_order_first #(
       .CFG  (CFG),
       .SLOTS(SLOTS)
   ) u_first (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .accept         (accept),
-      .tail           (tail),
-      .ticket_lower   (ticket.address[6:0]),
-      .release_valid  (release_valid),
-      .release_info   (release_info),
-      .release_first  (release_first_tag),
-      .release_slot   (release_slot),
-      .release_good   (release_good),
-      .done_slot      (done_slot),
-      .done_tag       (complete_tag),
-      .done_first_tag (first_tag[done_slot]),
-      .direct_lines_ok(direct_lines_ok),
-      .direct_lines   (direct_lines)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .accept        (accept),
+      .tail          (tail),
+      .ticket_lower  (ticket.address[6:0]),
+      .release_valid (release_valid),
+      .release_info  (release_info),
+      .release_first (release_first_tag),
+      .release_slot  (release_slot),
+      .release_good  (release_good),
+      .next_slot     (coming_slot),
+      .next_tag      (coming_tag),
+      .next_first_tag(first_tag[coming_slot]),
+      .next_lower    (next_info.hdr.lower_address),
+      .next_lines    (next_lines),
+      .next_lines_ok (coming_lines_ok),
+      .next_first    (coming_first)
   );
+
+  // RELEASE LOOKAHEAD
+  // The completion next in line is resolved a cycle ahead: its slot, whether
+  // it ends the slot's last open tag, and the lines of the slot's first beat.
+  // The release cycle reads the slot's own flags by the registered slot, so
+  // that nothing from the release port reaches the ring read.
+  slot_t       held_slot;
+  tag_t        held_tag;
+  logic        held_pred;
+  ring_lines_t held_lines;
+  logic        held_touched;
+
+  assign coming_owned = owned[coming_tag] && !(take_real && take_tag == coming_tag) &&
+                      !(pass_valid && pass_tag == coming_tag) && !(walk_act && walk_tag == coming_tag);
+
+  assign held_touched = (take_real && take_tag == held_tag) || (pass_valid && pass_tag == held_tag) ||
+                        (walk_act && walk_tag == held_tag) || (accept && tail == held_slot) ||
+                        (release_valid && !release_matched &&
+                         (release_tag == held_tag || release_slot == held_slot));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_pred <= 1'b0;
+    end else if (next_load) begin
+      held_pred <= next_valid && coming_owned && next_done && next_info.hdr.cpl_status == CPL_SC &&
+                   coming_lines_ok;
+    end else if (held_touched) begin
+      held_pred <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_load) begin
+      held_slot  <= coming_slot;
+      held_tag   <= coming_tag;
+      held_lines <= coming_first;
+    end
+  end
 
   // DIRECT LOAD
   // Taken only when nothing else is ready, so the oldest-ready rule holds.
+  // The ring read leaves on the resolved slot alone, and the release only
+  // confirms the load.
   logic nothing_ready;
 
   assign nothing_ready = (ready_fit & idle_heads) == '0 && candidates[0] == '0 && ready_first == '0 &&
                          !(pick_valid && pick_ready);
-  assign direct_valid = done_hit && complete_tag < tag_t'(NP_BASE) && release_good && direct_lines_ok &&
-                        head[done_slot] && from_tags[done_slot] && all_taken[done_slot] &&
-                        open_tags[done_slot] == 9'd1 && !expired[done_slot] && !reported[done_slot] &&
-                        fit[done_slot] && !drain_active && nothing_ready;
-  assign direct_slot = done_slot;
-  assign direct_id = ids[done_slot];
-  assign direct_tag = first_tag[done_slot];
-  assign direct_deadline = deadline[done_slot];
+  assign direct_valid = held_ready && held_pred && head[held_slot] && from_tags[held_slot] &&
+                        all_taken[held_slot] && open_tags[held_slot] == 9'd1 && !expired[held_slot] &&
+                        !reported[held_slot] && fit[held_slot] && !drain_active && nothing_ready;
+  assign direct_confirm = release_matched && done_hit && release_good;
+  assign direct_slot = held_slot;
+  assign direct_id = ids[held_slot];
+  assign direct_tag = first_tag[held_slot];
+  assign direct_deadline = deadline[held_slot];
+  assign direct_lines = held_lines;
 
   // ===========================================================================
   // OFFER
@@ -594,7 +655,7 @@ module lrc_tag_order
       .tail        (tail),
       .keep        (keep),
       .direct_take (direct_take),
-      .direct_slot (done_slot),
+      .direct_slot (held_slot),
       .next_slot   (next_slot),
       .pick_slot   (pick_slot),
       .pick_id     (pick_id),
@@ -647,6 +708,10 @@ module lrc_tag_order
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       done_hit |-> open_tags[done_slot] != '0 || (take_real && take_slot == done_slot));
+
+  // a release that meets the lookahead completes what was resolved
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      direct_valid && release_matched |-> release_tag == held_tag && done_hit && done_slot == held_slot);
 
   // the walk only times out tags of the slot it walks
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -22,12 +22,14 @@ module lrc_tag_order_first
     input logic release_first,  // of the first tag of its slot
     input logic [SLOT_BITS-1:0] release_slot,
     output logic release_good,  // SC without EP
-    // the slot the release completes
-    input logic [SLOT_BITS-1:0] done_slot,
-    input logic [TAG_INDEX_BITS-1:0] done_tag,
-    input logic [TAG_INDEX_BITS-1:0] done_first_tag,
-    output logic direct_lines_ok,
-    output ring_lines_t direct_lines
+    // the completion next in line and its slot
+    input logic [SLOT_BITS-1:0] next_slot,
+    input logic [TAG_INDEX_BITS-1:0] next_tag,
+    input logic [TAG_INDEX_BITS-1:0] next_first_tag,
+    input logic [6:0] next_lower,
+    input ring_lines_t next_lines,  // its own, should it hold the first beat
+    output logic next_lines_ok,
+    output ring_lines_t next_first
 );
 
   // The first R beat of a ticket always lies in the first piece of its first
@@ -40,7 +42,7 @@ module lrc_tag_order_first
   ring_lines_t             desc_lines                                                   [SLOTS];
   ring_lines_t             release_lines;
   logic                    release_shape;  // the lower address is the slot's first byte
-  logic                    direct_first;  // the completing release is the first piece
+  logic                    direct_first;  // the next completion is the first piece
 
   assign release_good = release_info.hdr.cpl_status == CPL_SC && !release_info.hdr.ep;
   assign release_shape = release_info.hdr.lower_address == first_lower[release_slot];
@@ -85,11 +87,19 @@ module lrc_tag_order_first
   end
 
   // ===========================================================================
-  // DIRECT LOAD
+  // LOOKAHEAD
   // ===========================================================================
-  assign direct_first = done_tag == done_first_tag &&
-                        release_info.hdr.lower_address == first_lower[done_slot];
-  assign direct_lines_ok = direct_first || (desc_valid[done_slot] && !desc_bad[done_slot]);
-  assign direct_lines = direct_first ? release_lines : desc_lines[done_slot];
+  // The release of this cycle may write the descriptor of the same slot.
+  logic next_hit;
+  logic next_valid_desc;
+  logic next_bad_desc;
+
+  assign next_hit = release_valid && release_first && release_slot == next_slot;
+  assign next_valid_desc = desc_valid[next_slot] || (next_hit && release_good && release_shape);
+  assign next_bad_desc = desc_bad[next_slot] || (next_hit && !release_good);
+  assign direct_first = next_tag == next_first_tag && next_lower == first_lower[next_slot];
+  assign next_lines_ok = direct_first || (next_valid_desc && !next_bad_desc);
+  assign next_first = direct_first ? next_lines :
+                      desc_valid[next_slot] ? desc_lines[next_slot] : release_lines;
 
 endmodule

@@ -25,8 +25,17 @@ module lrc_tag_read
     input  logic         [               7:0] order_beats,
     input  logic                              complete_valid,
     input  logic         [TAG_INDEX_BITS-1:0] complete_tag,
-    input  logic                              release_valid,   // a release is taken
+    input  logic                              release_valid,   // a release is handled
+    input  logic         [TAG_INDEX_BITS-1:0] release_tag,
+    input  logic                              release_matched,
     input  cpl_release_t                      release_info,
+    // release lookahead
+    input  logic                              next_valid,
+    input  cpl_release_t                      next_info,
+    input  ring_lines_t                       next_lines,
+    input  logic                              next_load,
+    input  logic                              next_done,
+    input  logic                              held_ready,
     // tag state, registered one cycle after query_tag
     output logic         [TAG_INDEX_BITS-1:0] query_tag,
     input  logic                              tag_complete,
@@ -78,6 +87,7 @@ module lrc_tag_read
   logic         [TAG_INDEX_BITS-1:0] direct_tag;
   logic         [              31:0] direct_deadline;
   ring_lines_t                       direct_lines;
+  logic                              direct_confirm;
   logic                              direct_take;
   logic                              busy_valid;
   logic                              busy_waiting;
@@ -124,7 +134,15 @@ module lrc_tag_read
       .complete_valid     (complete_valid),
       .complete_tag       (complete_tag),
       .release_valid      (release_valid),
+      .release_tag        (release_tag),
+      .release_matched    (release_matched),
       .release_info       (release_info),
+      .next_valid         (next_valid),
+      .next_info          (next_info),
+      .next_lines         (next_lines),
+      .next_load          (next_load),
+      .next_done          (next_done),
+      .held_ready         (held_ready),
       .offer_valid        (offer_valid),
       .offer_ready        (offer_ready),
       .offer_slot         (offer_slot),
@@ -140,6 +158,7 @@ module lrc_tag_read
       .direct_tag         (direct_tag),
       .direct_deadline    (direct_deadline),
       .direct_lines       (direct_lines),
+      .direct_confirm     (direct_confirm),
       .direct_take        (direct_take),
       .busy_valid         (busy_valid),
       .busy_waiting       (busy_waiting),
@@ -204,6 +223,7 @@ module lrc_tag_read
       .direct_tag         (direct_tag),
       .direct_deadline    (direct_deadline),
       .direct_lines       (direct_lines),
+      .direct_confirm     (direct_confirm),
       .direct_take        (direct_take),
       .req_valid          (busy_valid),
       .req_waiting        (busy_waiting),

@@ -31,6 +31,7 @@ module lrc_tag_read_plan
     input  logic         [TAG_INDEX_BITS-1:0] direct_tag,
     input  logic         [              31:0] direct_deadline,
     input  ring_lines_t                       direct_lines,
+    input  logic                              direct_confirm,
     output logic                              direct_take,
     // the ticket in the planner
     output logic                              req_valid,
@@ -113,12 +114,13 @@ module lrc_tag_read_plan
   logic                can_plan;
 
   // DIRECT LOAD STATE
-  // A direct load reads the first beat's ring lines in the release cycle. The ticket
-  // fields come from the register file one cycle later (direct_fill), and the
-  // tag's ring fields from the table one cycle after that (held_pending).
+  // A direct load is decided in the release cycle from the resolved slot and
+  // plans its first beat in the next cycle (direct_fill), with the ticket
+  // fields from the register file and the first beat's lines from the slot.
+  // The tag's ring fields arrive from the table one cycle later
+  // (held_pending), in time for the second beat.
   logic                direct_want;
   logic                direct_fill;
-  logic                first_issued;  // lines of the current beat already read
   logic                direct_beat;  // beat 0 of a direct load not yet planned
   ring_lines_t         direct_held;
   logic                held_pending;
@@ -142,8 +144,8 @@ module lrc_tag_read_plan
   assign req_waiting = req_valid && !started && !parked_ready;
   assign switch_req = req_waiting && offer_ready;
   assign direct_want = direct_valid && (!req_valid || req_waiting) && credit_free && !drain_active;
-  assign direct_take = direct_want;
-  assign load = offer_valid && !direct_take && (!req_valid || (planned && last_beat) || switch_req);
+  assign direct_take = direct_want && direct_confirm;
+  assign load = offer_valid && !direct_want && (!req_valid || (planned && last_beat) || switch_req);
 
   always_comb begin
     beat_bytes   = 13'd1 << req_now.size;
@@ -306,8 +308,7 @@ module lrc_tag_read_plan
                     (req_now.answer != ANSWER_TAGS || mode != MODE_WAIT);
 
   // A data beat reads both its ring lines in one access, in the cycle it
-  // enters the flight queue. The beat of a direct load was read in the
-  // release cycle.
+  // enters the flight queue.
   always_comb begin
     ring_issue       = 1'b0;
     ring_read.valid  = 1'b0;
@@ -315,14 +316,10 @@ module lrc_tag_read_plan
     ring_read.second = lines.two_lines;
     planned          = 1'b0;
     plan_push        = 1'b0;
-    if (direct_want) begin
-      ring_read.valid  = 1'b1;
-      ring_read.line   = direct_lines.line;
-      ring_read.second = direct_lines.two_lines;
-    end else if (can_plan) begin
+    if (can_plan) begin
       planned   = 1'b1;
       plan_push = 1'b1;
-      if (req_now.answer == ANSWER_TAGS && mode == MODE_DATA && !first_issued) begin
+      if (req_now.answer == ANSWER_TAGS && mode == MODE_DATA) begin
         ring_read.valid = 1'b1;
         ring_issue      = 1'b1;
       end
@@ -402,7 +399,6 @@ module lrc_tag_read_plan
       tag_finish   <= 1'b0;
       held         <= '0;
       direct_fill  <= 1'b0;
-      first_issued <= 1'b0;
       direct_beat  <= 1'b0;
       direct_held  <= '0;
       held_pending <= 1'b0;
@@ -431,9 +427,6 @@ module lrc_tag_read_plan
       end
       if (held_pending && (fields_valid || order_pop)) begin
         held_pending <= 1'b0;
-      end
-      if (can_plan) begin
-        first_issued <= 1'b0;
       end
       if (planned) begin
         direct_beat <= 1'b0;
@@ -474,7 +467,6 @@ module lrc_tag_read_plan
         tag_resp     <= AXI_RESP_OKAY;
         tag_finish   <= 1'b1;
         direct_fill  <= 1'b1;
-        first_issued <= 1'b1;
         direct_beat  <= 1'b1;
         direct_held  <= direct_lines;
         held_pending <= 1'b1;
@@ -546,7 +538,7 @@ module lrc_tag_read_plan
       direct_take |-> !req_valid || !started);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      direct_fill && first_issued |-> can_plan && plan_push && req_now.answer == ANSWER_TAGS);
+      direct_fill |-> can_plan && plan_push && ring_read.valid && req_now.answer == ANSWER_TAGS);
 
   // the lines of a direct load are the ones the table gives for beat 0
   logic check_pending;

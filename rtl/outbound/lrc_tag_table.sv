@@ -37,6 +37,10 @@ module lrc_tag_table
     input  logic                              cpl_release_valid,
     output logic                              cpl_release_ready,
     input  cpl_release_t                      cpl_release,
+    input  logic         [TAG_INDEX_BITS-1:0] cpl_release_tag,    // the release tag, from a register
+    input  logic         [TAG_INDEX_BITS-1:0] ahead_tag,
+    input  tlp_hdr_t                          ahead_hdr,
+    output logic                              ahead_done,
     output logic                              reissue_valid,
     input  logic                              reissue_ready,
     output logic         [TAG_INDEX_BITS-1:0] reissue_tag,
@@ -197,10 +201,8 @@ module lrc_tag_table
   // RELEASE
   // ===========================================================================
   // The release cycle decides from the flags and the lower address, so that
-  // the tag completes in this cycle. A memory read is whole or cut once at
-  // the 64-byte boundary, so a first piece ends the tag unless it stops at
-  // the boundary, and a second piece always ends it. The lookup checked the
-  // lengths.
+  // the tag completes in this cycle. The lookup checked the lengths. The tag
+  // number comes from the release lookahead register, never from the port.
   // verilator lint_off UNUSEDSIGNAL
   // The error report reads the header.
   tlp_hdr_t                 rel_hdr;
@@ -221,10 +223,9 @@ module lrc_tag_table
   logic                     rel_unfit;
   logic                     reissue_held;
   logic      [NUM_TAGS-1:0] accept_each;
-  logic      [NUM_TAGS-1:0] retry_each;
-  logic      [NUM_TAGS-1:0] done_each;
 
   assign rel_hdr           = cpl_release.hdr;
+  assign rel_tag           = cpl_release_tag;
   assign rel_np_index      = np_index(rel_tag);
   assign cpl_release_ready = rst_n && !reissue_held;
   assign rel_take          = cpl_release_valid && cpl_release_ready;
@@ -234,6 +235,7 @@ module lrc_tag_table
   ) u_decide (
       .drain        (drain.drain),
       .rel_take     (rel_take),
+      .rel_tag      (rel_tag),
       .cpl_release  (cpl_release),
       .allocated    (allocated),
       .sent         (sent),
@@ -245,9 +247,6 @@ module lrc_tag_table
       .retry_left   (retry_left),
       .lower        (lower),
       .accept_each  (accept_each),
-      .retry_each   (retry_each),
-      .done_each    (done_each),
-      .rel_tag      (rel_tag),
       .rel_second   (rel_second),
       .rel_data     (rel_data),
       .rel_length   (rel_length),
@@ -257,7 +256,10 @@ module lrc_tag_table
       .rel_completes(rel_completes),
       .rel_bad      (rel_bad),
       .rel_status   (rel_status),
-      .rel_base     (rel_base)
+      .rel_base     (rel_base),
+      .ahead_tag    (ahead_tag),
+      .ahead_hdr    (ahead_hdr),
+      .ahead_done   (ahead_done)
   );
 
   assign rel_discard = quarantined[rel_tag] ||
@@ -492,14 +494,14 @@ module lrc_tag_table
       // release
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (accept_each[t]) begin
-          if (retry_each[t]) begin
+          if (rel_crs_retry) begin
             sent[t] <= 1'b0;
           end else begin
             released[t] <= 1'b1;
             if (released[t]) begin
               split[t] <= 1'b1;
             end
-            if (done_each[t]) begin
+            if (rel_completes) begin
               complete[t] <= 1'b1;
             end
           end
@@ -638,6 +640,10 @@ module lrc_tag_table
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       r_consume_valid |-> allocated[r_consume_tag]);
+
+  // the registered release tag is the tag of the release
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rel_take |-> tag_index(cpl_release.hdr.tag) == rel_tag);
 
   // a tag is never taken and released in one cycle
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(take && rel_accept && take_tag == rel_tag));

@@ -31,10 +31,8 @@ module lrc_tag_tracker
     input logic cpl_release_valid,
     output logic cpl_release_ready,
     input cpl_release_t cpl_release,
-    // verilator lint_off UNUSEDSIGNAL
     // completions as they are queued, two cycles ahead of their release
     input cpl_ahead_t [1:0] cpl_ahead,
-    // verilator lint_on UNUSEDSIGNAL
     // completion ring read, the ring sits in lrc_rx_tl
     output pair_read_t cpl_ring_read,
     input pair_data_t cpl_ring_data,
@@ -121,6 +119,43 @@ module lrc_tag_tracker
   end
 
   // ===========================================================================
+  // RELEASE LOOKAHEAD
+  // ===========================================================================
+  logic                             table_ready;
+  logic                             rel_valid;
+  logic        [TAG_INDEX_BITS-1:0] rel_tag;
+  cpl_release_t                     rel_info;
+  logic                             rel_matched;
+  logic                             next_valid;
+  cpl_release_t                     next_info;
+  ring_lines_t                      next_lines;
+  logic                             next_load;
+  logic                             next_done;
+  logic                             held_ready;
+
+  lrc_tag_ahead #(
+      .CFG(CFG)
+  ) u_ahead (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (drain_q.drain || drain_q.link_reset),
+      .cpl_ahead        (cpl_ahead),
+      .cpl_release_valid(cpl_release_valid),
+      .cpl_release_ready(cpl_release_ready),
+      .cpl_release      (cpl_release),
+      .table_ready      (table_ready),
+      .rel_valid        (rel_valid),
+      .rel_tag          (rel_tag),
+      .rel_info         (rel_info),
+      .rel_matched      (rel_matched),
+      .next_valid       (next_valid),
+      .next_info        (next_info),
+      .next_lines       (next_lines),
+      .next_load        (next_load),
+      .held_ready       (held_ready)
+  );
+
+  // ===========================================================================
   // TAG TABLE
   // ===========================================================================
   logic        [TAG_INDEX_BITS-1:0] r_query_tag;
@@ -177,9 +212,13 @@ module lrc_tag_tracker
       .tag_expired      (tag_expired),
       .cpl_lookup       (cpl_lookup),
       .cpl_match        (cpl_match),
-      .cpl_release_valid(cpl_release_valid),
-      .cpl_release_ready(cpl_release_ready),
-      .cpl_release      (cpl_release),
+      .cpl_release_valid(rel_valid),
+      .cpl_release_ready(table_ready),
+      .cpl_release      (rel_info),
+      .cpl_release_tag  (rel_tag),
+      .ahead_tag        (TAG_INDEX_BITS'(next_info.hdr.tag)),
+      .ahead_hdr        (next_info.hdr),
+      .ahead_done       (next_done),
       .reissue_valid    (reissue_valid),
       .reissue_ready    (reissue_ready),
       .reissue_tag      (reissue_tag),
@@ -245,8 +284,16 @@ module lrc_tag_tracker
       .order_beats   (rd_take_info.beats),
       .complete_valid(complete_valid),
       .complete_tag  (complete_tag),
-      .release_valid (cpl_release_valid && cpl_release_ready),
-      .release_info  (cpl_release),
+      .release_valid  (rel_valid),
+      .release_tag    (rel_tag),
+      .release_matched(rel_matched),
+      .release_info   (rel_info),
+      .next_valid     (next_valid),
+      .next_info      (next_info),
+      .next_lines     (next_lines),
+      .next_load      (next_load),
+      .next_done      (next_done),
+      .held_ready     (held_ready),
       .query_tag     (r_query_tag),
       .tag_complete  (r_complete),
       .tag_status    (r_status),
@@ -388,6 +435,9 @@ module lrc_tag_tracker
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axi_resp.b_valid && s_axi_req.b_ready |-> writes_open != '0);
+
+  // a late release finds the table ready
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rel_valid |-> table_ready);
 
   // quarantined tags stay below the tag count
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

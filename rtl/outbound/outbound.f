@@ -24,4 +24,5 @@ lrc_tag_read_plan.sv
 lrc_tag_read_out.sv
 lrc_tag_read.sv
 lrc_tag_write.sv
+lrc_tag_ahead.sv
 lrc_tag_tracker.sv

@@ -160,7 +160,7 @@ def first_beat_lines(address, size, released, ring_dw):
     return 1 if position // 16 == (position + last_dw - first_dw) // 16 else 2
 
 
-async def completion_to_r(dut, two_line_limit):
+async def completion_to_r(dut, limit):
     """Two reads on IDs 0 and 1, either completing first, R idle: release of the last completion to RVALID."""
     tb = Tb(dut, seed=211, cpl_latency=(40, 40), bad_rate=0.0, duplicate_rate=0.0)
     await tb.start()
@@ -202,7 +202,6 @@ async def completion_to_r(dut, two_line_limit):
                     latency = r_cycle - released
                     worst[lines] = max(worst[lines], latency)
                     results.append((length, offset, lines, late_first, latency))
-                    limit = 3 if lines == 1 else two_line_limit
                     if latency > limit:
                         tb.check(False, f"{length} bytes at offset {offset:#x}, {lines} ring lines, "
                                         f"{'younger' if late_first else 'older'} first: release to RVALID "
@@ -215,8 +214,8 @@ async def completion_to_r(dut, two_line_limit):
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_completion_to_r_one_line(dut):
-    """Sizes 4 to 256 bytes, ring offsets, both ID orders: 3 cycles whether the first beat is on one or two ring lines."""
-    await completion_to_r(dut, two_line_limit=3)
+    """Sizes 4 to 256 bytes, ring offsets, both ID orders: 4 cycles whether the first beat is on one or two ring lines."""
+    await completion_to_r(dut, limit=4)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")

@@ -26,7 +26,7 @@ async def test_latency(dut):
         tb.check(offered - accepted <= 4, f"AR to MRd {offered - accepted} cycles")
         released = tb.release_cycles[-1]
         first_r = [c for c in tb.r_valid_cycles if c >= released][0]
-        tb.check(first_r - released <= 3, f"release to RVALID {first_r - released} cycles")
+        tb.check(first_r - released <= 4, f"release to RVALID {first_r - released} cycles")
         dut._log.info("AR to MRd %d cycles, release to RVALID %d cycles", offered - accepted, first_r - released)
     tb.finish()
 

@@ -281,6 +281,8 @@ class Tb:
         self.tx_queue = deque()
         self.completions = []
         self.release_queue = deque()
+        self.ahead_pending = deque()
+        self.release_hold = 0
         self.ring = [0] * RING_DW
         self.ring_write = 0
         self.ring_reads = deque()
@@ -321,7 +323,8 @@ class Tb:
         for name in ["p_ready", "np_ready", "np_sent_valid", "np_sent_tag", "np_cancel_valid",
                      "np_cancel_tag", "lookup_valid", "lookup_tag", "lookup_requester_id",
                      "lookup_byte_count", "lookup_lower_address", "lookup_length", "lookup_status",
-                     "release_valid", "release_hdr", "release_ring_pos",
+                     "release_valid", "release_hdr", "release_ring_pos", "ahead_valid", "ahead_hdr",
+                     "ahead_ring_pos",
                      "ring_data_valid", "ring_data", "ring_data_uncorrectable", "cfg_ready",
                      "cfg_answer_valid", "cfg_answer_rdata"]:
             getattr(dut, name).value = 0
@@ -355,7 +358,7 @@ class Tb:
             await RisingEdge(dut.clk)
             self.cycle += 1
             if not int(dut.rst_n.value):
-                for name in ("ring_data_valid", "release_valid", "lookup_valid", "np_sent_valid",
+                for name in ("ring_data_valid", "release_valid", "ahead_valid", "lookup_valid", "np_sent_valid",
                              "np_cancel_valid", "cfg_answer_valid"):
                     getattr(dut, name).value = 0
                 continue
@@ -719,7 +722,9 @@ class Tb:
                         self.ring_poison.pop((c.get("address", -64) + 4 * n) & ~63, None)
                     self.ring_write = (self.ring_write + len(c["data"])) % (2 * RING_DW)
                     c["ring_pos"] = position
+                    c.pop("ahead_cycle", None)
                     self.release_queue.append(c)
+                    self.ahead_pending.append(c)
             if rolled:
                 # the TLPs looked up since are dropped with it
                 rolled += [c for c in self.lookup_pending if not c.get("copy")]
@@ -773,6 +778,23 @@ class Tb:
         dut.lookup_length.value = lookup["len"]
         dut.lookup_status.value = lookup["st"]
 
+        # Completions are reported to the tracker as lrc_rx_tl queues them,
+        # up to two a cycle, and released two cycles after the report at the
+        # earliest, as lrc_order does. release_hold stalls the releases.
+        ahead = {"valid": 0, "hdr": 0, "pos": 0}
+        for slot in range(2):
+            if not self.ahead_pending:
+                break
+            c = self.ahead_pending.popleft()
+            c["ahead_cycle"] = self.cycle
+            ahead["valid"] |= 1 << slot
+            ahead["hdr"] |= encode_completion(c["tag"], c["status"], c["byte_count"], c["lower"], len(c["data"]),
+                                              bool(c["data"]), c.get("poisoned", False)) << (128 * slot)
+            ahead["pos"] |= c["ring_pos"] << (14 * slot)
+        dut.ahead_valid.value = ahead["valid"]
+        dut.ahead_hdr.value = ahead["hdr"]
+        dut.ahead_ring_pos.value = ahead["pos"]
+
         # releases in arrival order
         if dut.release_valid.value and dut.release_ready.value:
             self.release_cycles.append(self.cycle)
@@ -780,7 +802,8 @@ class Tb:
             self.released.append((self.cycle, c))
             if c["status"] == CRS or c["last"]:
                 self.tags_in_flight.discard(c["tag"])
-        if self.release_queue:
+        if self.release_queue and self.cycle >= self.release_queue[0].get("ahead_cycle", self.cycle) + 2 and \
+                self.release_hold <= self.cycle and "ahead_cycle" in self.release_queue[0]:
             c = self.release_queue[0]
             dut.release_valid.value = 1
             dut.release_hdr.value = encode_completion(c["tag"], c["status"], c["byte_count"], c["lower"],
@@ -865,6 +888,7 @@ class Tb:
         self.completions = []
         self.extra_completions = []
         self.release_queue.clear()
+        self.ahead_pending.clear()
         self.ring_write = 0
         self.ring_reads.clear()
         self.lookup_pending = []

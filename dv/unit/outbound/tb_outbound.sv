@@ -82,6 +82,9 @@ module tb_outbound
     output logic                         release_ready,
     input  logic [          127:0]       release_hdr,
     input  logic [           13:0]       release_ring_pos,
+    input  logic [            1:0]       ahead_valid,
+    input  logic [            1:0][127:0] ahead_hdr,
+    input  logic [            1:0][ 13:0] ahead_ring_pos,
     output logic                         ring_read_valid,
     output logic [            8:0]       ring_read_line,
     output logic                         ring_read_second,
@@ -182,6 +185,7 @@ module tb_outbound
   cpl_lookup_t  [               2:0] cpl_lookup;
   cpl_match_t   [               2:0] cpl_match;
   cpl_release_t                      cpl_release;
+  cpl_ahead_t   [               1:0] cpl_ahead;
   pair_read_t                        cpl_ring_read;
   pair_data_t                        cpl_ring_data;
 
@@ -236,6 +240,14 @@ module tb_outbound
 
   assign cpl_release.hdr             = hdr_decode(release_hdr);
   assign cpl_release.ring_pos        = release_ring_pos;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      cpl_ahead[s].valid               = ahead_valid[s];
+      cpl_ahead[s].completion.hdr      = hdr_decode(ahead_hdr[s]);
+      cpl_ahead[s].completion.ring_pos = ahead_ring_pos[s];
+    end
+  end
   assign ring_read_valid             = cpl_ring_read.valid;
   assign ring_read_line              = cpl_ring_read.line;
   assign ring_read_second            = cpl_ring_read.second;
@@ -316,7 +328,7 @@ module tb_outbound
       .cpl_release_valid (release_valid),
       .cpl_release_ready (release_ready),
       .cpl_release       (cpl_release),
-      .cpl_ahead         ('0),
+      .cpl_ahead         (cpl_ahead),
       .cpl_ring_read     (cpl_ring_read),
       .cpl_ring_data     (cpl_ring_data),
       .cpl_ring_free_ptr (ring_free_ptr),
