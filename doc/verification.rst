@@ -1148,17 +1148,16 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        unit netlists of a ``make synth`` run of one version, which was not
        run.
    * - KI-60
-     - R leaves one idle cycle after the first beat of a read that its release
-       loads, whatever the ring alignment, so a 4 KB read takes 65 cycles for
-       its 64 beats (``r_back_to_back_releases_aligned`` and ``_unaligned``,
-       expected failures).
+     - R left one idle cycle after the first beat of a read that its release
+       loads, so a 4 KB read took 65 cycles for its 64 beats. Closed:
+       ``r_back_to_back_releases_aligned`` and ``_unaligned`` pass with no
+       idle cycle and 12 cycles from the last completion to RVALID.
      - defect
-     - The first beat's ring lines are read in the release cycle, one cycle
-       before the beat is planned, while every later beat is read in the cycle
-       it is planned, so the second beat's data comes a cycle late. The R rate
-       target is met (63.0 B per cycle). A fix keeps a direct-loaded burst one
-       ring read ahead of its plan, which needs the second beat's lines and
-       the next tag's fields a cycle earlier than today.
+     - The first beat's ring lines were read in the release cycle, a cycle
+       before the beat was planned. The release now only loads the read, and
+       its first beat is planned with its ring read in the next cycle, like
+       every later beat. The cycle comes from the spare of the completion
+       path budget, which is now used up.
    * - KI-61
      - ``test_expiry_during_burst`` (``dv/unit/outbound``) is an expected
        failure. With R at one beat per cycle its traffic lets reads to the

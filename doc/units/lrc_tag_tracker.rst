@@ -11,6 +11,7 @@ quarantine of timed-out tags and the drain are handled here.
 Source files are listed in ``rtl/outbound/outbound.f``:
 
 - ``lrc_tag_tracker.sv``: time base, deadline offset, AXI response and status.
+- ``lrc_tag_ahead.sv``: release lookahead, the queued completions matched to the releases.
 - ``lrc_tag_table.sv``: tag flags, takes, quarantine, ring reservation.
 - ``lrc_tag_table_decide.sv``: release cycle decision.
 - ``lrc_tag_table_finish.sv``: tags that end in a cycle (answers, timeouts, cancels).
@@ -66,6 +67,9 @@ The ports shared with lrc_axi_out are listed in its own table.
    * - ``cpl_lookup``, ``cpl_match``
      - in/out
      - up to three lookups per cycle, each answered one cycle later
+   * - ``cpl_ahead``
+     - in
+     - up to two completions a cycle as lrc_rx_tl queues them, in queue order, registered at once
    * - ``cpl_release_valid``, ``cpl_release_ready``, ``cpl_release``
      - in/out
      - committed completions in arrival order; ready is low after a CRS until the re-issue is taken
@@ -165,6 +169,59 @@ raised with its header, and the tag is not changed. Completions that are not
 expected are dropped and reported by lrc_rx_tl, so the tracker reports nothing
 at lookup. ``cpl_match.last`` tells that the completion would end the tag.
 
+Release lookahead
+-----------------
+
+lrc_rx_tl reports every completion it queues for lrc_order (``cpl_ahead``), and
+lrc_order releases them in the same order, two cycles after the report at the
+earliest. The tracker keeps the reports in a list of 16 entries behind a
+register that takes the port as it is, because the port arrives late in the
+cycle. The list head is resolved into registers one cycle before its release,
+and the entry behind it in every cycle the head is held, so that the next one
+is ready when the head leaves. Resolving reads the tag flags and the read slot
+by the tag of the entry, so no 256-entry selection is indexed from a port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - cycle
+     - step
+   * - t
+     - lrc_rx_tl queues the completion and reports it; the report is registered
+   * - t + 1
+     - the report is the list head (or the entry behind the held head). The
+       table works out whether it ends its tag, the read slots give its slot,
+       whether the tag still counts for it, and the ring lines of the slot's
+       first beat. The release of this cycle is added to the result where it
+       touches the same tag or slot. All of it is registered
+   * - t + 2 or later
+     - release. It meets the resolved head when tag and ring position match.
+       The table decides the release with the registered tag number, and a
+       direct load is taken from the registered slot (see Pipeline and
+       latency)
+
+A held head is dropped from the direct load (not from the list) when its tag
+is taken, passed by the planner or timed out by the walk, when its slot is
+taken by a new ticket, or when a release that did not meet the head touches
+its tag or slot. The read then turns ready and goes through the pick.
+
+A release that does not meet the resolved head goes to a late register and is
+handled in the next cycle, with its tag taken from that register, and so does
+every release behind it until a cycle without one. Releases keep their rate
+of one per cycle on this path. A late release that matches the list head
+takes it off the list, which brings the list back in line with the queue.
+There is no direct load on the late path. A late CRS holds
+``cpl_release_ready`` low for a cycle, so that its re-issue is held before the
+next release is taken.
+
+Releases take the late path only in these cases, and an assertion checks that
+no other release does:
+
+- the list was full and reports were dropped, for the dropped completions,
+- after a drain or a link reset, which empties the list, for completions
+  still released (lrc_order releases none in a drain, the unit testbench does).
+
 Releases and CRS
 ----------------
 
@@ -256,8 +313,10 @@ registered read.
 A release is handled in two stages. In the release cycle the table decides
 from the flags and the lower address whether the completion fits, ends the
 tag or is re-issued, so ``complete_valid`` and the ring base leave in that
-cycle. No length is needed, because a memory read is whole or cut once at
-the 64-byte boundary and the lookup checked the lengths. A first piece ends
+cycle. The flags are read by the tag number from the release lookahead
+register and then compared with the header. No length is needed, because a
+memory read is whole or cut once at the 64-byte boundary and the lookup
+checked the lengths. A first piece ends
 the tag unless its length stops at the boundary, and a second piece always
 ends it. Kind comes from the tag number (read tags serve memory reads only)
 and the write flag of the non-posted tags.
@@ -281,12 +340,13 @@ as follows.
    * - cycle
      - step
    * - T
-     - release, flags decide, tag completes, ring base written, planner reads the first beat's ring lines
+     - release, flags decide, tag completes, ring base written, planner loaded
    * - T + 1
-     - second stage: progress read back and written, record written
-   * - T + 2
-     - ring lines return
+     - second stage: progress read back and written, record written; planner
+       plans the first beat and reads its ring lines
    * - T + 3
+     - ring lines return
+   * - T + 4
      - R register, RVALID
 
 The read engine names the tag it will need in the next cycle (``r_query_tag``)
@@ -726,22 +786,25 @@ line, the two-line flag and the shift of its first beat, taken from the
 release of that piece, together with a mark when a piece of the first tag is
 not SC or has EP. The first piece is recognized by its lower address, which
 must equal the low seven bits of the ticket's address, so a stale copy of
-another shape is never taken for it. The completing release finds its slot
-through the tag, and when it is the first piece itself the lines come from
-the release.
+another shape is never taken for it. When the completing release is the first
+piece itself, the lines come from its own report.
 
-A direct load is taken when:
+Everything that depends on the tag is resolved a cycle ahead (see Release
+lookahead). The release cycle reads only the flags of the resolved slot, by a
+slot number from a register. A direct load is taken when:
 
-- the release completes the slot's last open tag, the slot is the oldest of its
-  AXI ID, answers from tags, has all its pieces and is neither expired nor
-  reported,
-- the release is SC without EP, and the first-beat lines are known and not
-  marked,
+- the resolved completion ends its tag, the tag counts for the slot, the
+  report is SC and the first-beat lines are known and not marked,
+- the slot is the oldest of its AXI ID, answers from tags, has all its pieces,
+  has exactly one open tag and is neither expired nor reported,
 - the planner is idle, or holds a ticket that has not started and is not
   ready,
 - the slot fits the load rule, and no other slot is ready and fitting or in
   the ready pick, so oldest-ready order holds,
-- a beat credit is free and ``drain`` is low.
+- a beat credit is free and ``drain`` is low,
+- and the release meets the resolved head, the table completes the tag with it
+  and the release has no EP. Only this last condition comes from the release
+  port, and it reaches the planner's registers only.
 
 .. list-table::
    :header-rows: 1
@@ -749,49 +812,28 @@ A direct load is taken when:
 
    * - cycle
      - step
+   * - r - 1
+     - the completion resolved (tag, slot, first-beat lines) into registers
    * - r
      - release; planner loaded with the slot, its first tag decided as data;
-       ring lines of the first beat read (one pair read); ticket fields register
-       file read with the slot (the offer is masked in r + 1)
+       ticket fields register file read with the slot (the offer is masked in
+       r + 1)
    * - r + 1
-     - ticket fields from the register file; first beat into the flight queue;
-       first tag named to the table
+     - ticket fields from the register file; first beat planned with its ring
+       read from the slot's registered lines; first tag named to the table
    * - r + 2
-     - both lines return; the tag's ring fields arrive for the later beats
+     - the tag's ring fields arrive, second beat planned with its ring read
    * - r + 3
+     - both lines of the first beat return
+   * - r + 4
      - beat on R (RVALID)
 
-A first beat reaches R in r + 3 whether its DWs lie in one ring line or in
-two, because one ring read returns both lines, and ring writes never refuse it.
-Every other case (a ticket that is not first of its ID, or meets another ready
-ticket, a busy planner or a full R queue) waits for the slot to turn ready.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 20 30
-
-   * - path
-     - budget
-     - measured
-   * - AR handshake to first MRd beat offered
-     - 3 cycles
-     - 3
-   * - release of the last completion of a read to first RVALID, first beat on one ring line
-     - 3 cycles
-     - 3
-   * - the same, first beat on two ring lines
-     - 3 cycles
-     - 3
-   * - done event of a posted write to BVALID
-     - none
-     - 4
-
-Figures are from ``test_latency`` and ``test_b_rate_one_id``, and the release
-figures also from ``test_completion_to_r_one_line``, all in
-``dv/unit/outbound`` (run by ``make test``). That test sweeps reads of 4, 32,
-64, 128 and 256 bytes (one and two tags, split and whole completions) at five
-offsets, moves the ring position with filler reads, and completes the younger
-or the older of two reads on AXI IDs 0 and 1 first, with R idle.
+A first beat reaches R in r + 4 whether its DWs lie in one ring line or in
+two, because one ring read returns both lines, and ring writes never refuse
+it. The first beat is read in the cycle it is planned, like every later one,
+so the burst keeps one beat per cycle. Every other case (a ticket that is not
+first of its ID, or meets another ready ticket, a busy planner, a full R
+queue, or a release on the late path) waits for the slot to turn ready.
 
 .. list-table::
    :header-rows: 1
@@ -803,18 +845,22 @@ or the older of two reads on AXI IDs 0 and 1 first, with R idle.
    * - AR handshake to first MRd beat offered
      - 4 cycles
      - 4
-   * - release of a one-line completion of a one-tag request to first RVALID
-     - 3 cycles
-     - 3
-   * - release of a completion whose half spans two ring lines to first RVALID
-     - 3 cycles
-     - 3
-   * - release of the last completion of a request with several tags to first RVALID
-     - 3 cycles
-     - 3
+   * - release of the last completion of a read to first RVALID, first beat on one ring line
+     - 4 cycles
+     - 4
+   * - the same, first beat on two ring lines
+     - 4 cycles
+     - 4
    * - done event of a posted write to BVALID
      - none
      - 4
+
+Figures are from ``test_latency`` and ``test_b_rate_one_id``, and the release
+figures also from ``test_completion_to_r_one_line``, all in
+``dv/unit/outbound`` (run by ``make test``). That test sweeps reads of 4, 32,
+64, 128 and 256 bytes (one and two tags, split and whole completions) at five
+offsets, moves the ring position with filler reads, and completes the younger
+or the older of two reads on AXI IDs 0 and 1 first, with R idle.
 
 Decisions and limits
 --------------------
@@ -861,9 +907,10 @@ Decisions and limits
   budget above and is not covered by a test. Sending the ticket from the AW
   register, with the W beats still owed ahead of it added to its budget,
   would close it.
-- The direct load decides from the release (tag to slot, slot flags, first
-  beat lines) in the release cycle, next to the table's completion decision.
-  Its path into the ring read and the planner registers has not been timed.
+- The release lookahead keeps 16 reports. A backlog of more queued
+  completions (lrc_order holding them behind posted writes while more arrive)
+  drops the newer reports, and their releases take the late path, one cycle
+  later and without a direct load.
 - A tag that follows a one-beat tag in the same burst waits one cycle for the
   table's registered answer.
 - Up to 64 read tickets and 32 write tickets are outstanding. lrc_axi_out then
@@ -889,8 +936,11 @@ ring reads two cycles after acceptance) and lrc_cfg. The receive stand-in
 behaves like lrc_rx_tl. It looks a completion up at its header, then draws a
 verdict (2% bad by default), and a bad verdict rolls back that completion and
 every one looked up after it, which the device replays later. Good completions
-that are expected are written to the ring and released in order, and 1% of them
-are sent once more as duplicates that are dropped. The checks come from a
+that are expected are written to the ring, reported on ``cpl_ahead`` two at
+most a cycle, and released in order two cycles after their report at the
+earliest, and 1% of them are sent once more as duplicates that are dropped.
+Unlike lrc_order, the stand-in goes on releasing in a drain, which exercises
+the late path. The checks come from a
 Python model of the rules above.
 
 .. list-table::
@@ -972,7 +1022,7 @@ Python model of the rules above.
    * - ``test_expiry_tags_reused``
      - 4 KB reads whose upper half is answered after the timeout, among live reads of 1 to 64 beats, RREADY low half the time, so the tags run out and freed tags are taken again at once while reads expire with the planner inside them. Live reads get their data, one report per expiring read, the quarantine empty at the end, and the assertion that the walk only times out tags of the slot it walks holds
    * - ``test_completion_to_r_one_line``
-     - the release-to-RVALID table above: 300 pairs of reads on IDs 0 and 1, at most 3 cycles whether the first beat is on one ring line or spans two
+     - the release-to-RVALID table above: 300 pairs of reads on IDs 0 and 1, at most 4 cycles whether the first beat is on one ring line or spans two
    * - ``test_timeout_storm_73``, ``test_timeout_storm_95``
      - the first half of ``test_timeout_storm`` on two more seeds, where an older read waiting behind its own ID was passed by a younger 64-beat read. Every answer SLVERR within the timeout (3,000) plus 64
    * - ``test_older_ready_while_pick_waits``

@@ -2,11 +2,7 @@ import pytest
 
 from top_runner import run_top
 
-FIRST_BEAT_GAP = "R idles one cycle after the first beat of a read loaded by its release"
-KNOWN = {
-    "r_back_to_back_releases_unaligned": f"KI-60: {FIRST_BEAT_GAP}",
-    "r_back_to_back_releases_aligned": f"KI-60: {FIRST_BEAT_GAP}",
-}
+KNOWN = {}
 
 TESTS = [
     "throughput_transmit",

@@ -45,6 +45,7 @@ module lrc_tag_order
     // offer to the planner
     output logic                              offer_valid,
     output logic                              offer_ready,
+    output logic                              offer_hint,           // a ready pick, from registers
     output logic         [     SLOT_BITS-1:0] offer_slot,
     output read_ticket_t                      offer_ticket,
     output logic         [              31:0] offer_deadline,
@@ -670,6 +671,7 @@ module lrc_tag_order
                           !(busy_valid && busy_slot == pick_slot) &&
                           !(retire_valid && retire_slot == pick_slot);
   assign offer_ready = pick_ready && ready_fit[pick_slot];
+  assign offer_hint = pick_valid && pick_ready;
 
   assign offer_deadline = deadline[pick_slot];
   assign offer_expired = expired[pick_slot];

@@ -74,6 +74,7 @@ module lrc_tag_read
   // ===========================================================================
   logic                              offer_valid;
   logic                              offer_ready;
+  logic                              offer_hint;
   logic         [     SLOT_BITS-1:0] offer_slot;
   read_ticket_t                      offer_ticket;
   logic         [              31:0] offer_deadline;
@@ -145,6 +146,7 @@ module lrc_tag_read
       .held_ready         (held_ready),
       .offer_valid        (offer_valid),
       .offer_ready        (offer_ready),
+      .offer_hint         (offer_hint),
       .offer_slot         (offer_slot),
       .offer_ticket       (offer_ticket),
       .offer_deadline     (offer_deadline),
@@ -210,6 +212,7 @@ module lrc_tag_read
       .now                (now),
       .offer_valid        (offer_valid),
       .offer_ready        (offer_ready),
+      .offer_hint         (offer_hint),
       .offer_slot         (offer_slot),
       .offer_ticket       (offer_ticket),
       .offer_deadline     (offer_deadline),

@@ -14,6 +14,7 @@ module lrc_tag_read_plan
     // offer from the ticket slots
     input  logic                              offer_valid,
     input  logic                              offer_ready,
+    input  logic                              offer_hint,           // the pick is ready, from registers
     input  logic         [     SLOT_BITS-1:0] offer_slot,
     // verilator lint_off UNUSEDSIGNAL
     // The acceptance time is spent in the deadline.
@@ -186,12 +187,21 @@ module lrc_tag_read_plan
   // tag about to become current, or for the next piece's tag once the current
   // one has started and its fields are held here. A tag that follows a
   // one-beat tag waits one cycle for its answer.
+  //
+  // The load decision comes too late in the cycle to pick the table's index,
+  // so the offer's first tag is asked for whenever a load is likely, judged
+  // from registers. A wrong guess costs a cycle, because an answer is used
+  // only for the tag it was asked for.
   logic                       query_valid;
   logic  [TAG_INDEX_BITS-1:0] queried_tag;
   logic                       fields_valid;
+  logic                       load_likely;
+
+  assign load_likely = !req_valid || (last_beat && req.answer != ANSWER_TAGS) ||
+                       (cur_valid && ((req_waiting && offer_hint) || (last_beat && (tag_active || fields_valid))));
 
   always_comb begin
-    if (load) begin
+    if (load_likely) begin
       query_tag = offer_first_tag;
     end else if (!cur_valid) begin
       query_tag = (piece_index == '0) ? busy_first_tag : link_to;
