@@ -1007,6 +1007,10 @@ Python model of the rules above.
      - an uncorrectable ring line in the first, a middle and the last beat of a burst, SLVERR and all-ones from that beat to RLAST, the next burst unaffected
    * - ``test_sent_in_timeout_cycle``
      - a read TLP sent in the cycle its tag times out, the tag quarantined and never marked expired, its late completion reported and the quarantine ended
+   * - ``test_releases_held_past_lookahead``
+     - releases held while 48 one-beat reads complete, so 32 reports are
+       dropped and take the late path (counted at 32), every answer checked,
+       then 48 spaced reads whose releases all meet the lookahead and none is late
    * - ``test_poisoned_completion``
      - EP on a whole tag and on the second piece of a split tag, every beat of the tag SLVERR with all-ones
    * - ``previous_with_tail_leaving``, ``previous_random`` (``lrc_id_order`` alone)

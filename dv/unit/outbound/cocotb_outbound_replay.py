@@ -254,3 +254,41 @@ async def test_ring_ecc_fails_rest_of_burst(dut):
     tb.check(resps.count(SLVERR) == len(cases), f"answers {resps}")
     ring_reclaimed(tb)
     tb.finish()
+
+
+async def count_late(tb, counts):
+    ahead = tb.dut.u_tag_tracker.u_ahead
+    while True:
+        await RisingEdge(tb.dut.clk)
+        if int(ahead.late_valid.value):
+            counts["late"] += 1
+        if int(ahead.rel_matched.value):
+            counts["matched"] += 1
+
+
+@cocotb.test(timeout_time=60, timeout_unit="us")
+async def test_releases_held_past_lookahead(dut):
+    """Releases held while 48 completions queue, more than the lookahead keeps, then a second batch released freely."""
+    tb = Tb(dut, seed=109, bad_rate=0.0, duplicate_rate=0.0, cpl_latency=(20, 40))
+    await tb.start()
+    counts = {"late": 0, "matched": 0}
+    cocotb.start_soon(count_late(tb, counts))
+    tb.release_hold = tb.cycle + 600
+    for n in range(48):
+        tb.read(MEM32 + 0x3000 + 0x40 * n, 1, n % 8, 6)
+    await tb.drain_all()
+    held_late = counts["late"]
+    tb.check(held_late >= 48 - 16 - 2, f"{held_late} late releases after the hold")
+    tb.check(held_late < 48, f"{held_late} late releases, the lookahead never caught up")
+    counts["late"] = 0
+    counts["matched"] = 0
+    for n in range(48):
+        tb.read(MEM32 + 0x5000 + 0x40 * n, 1, n % 8, 6)
+        await tb.cycles(12)
+    await tb.drain_all()
+    tb.check(counts["late"] == 0, f"{counts['late']} late releases without a hold")
+    tb.check(counts["matched"] == 48, f"{counts['matched']} releases met the lookahead, expected 48")
+    dut._log.info("late releases after the hold %d, then %d late and %d matched", held_late, counts["late"],
+                  counts["matched"])
+    ring_reclaimed(tb)
+    tb.finish()
