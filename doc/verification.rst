@@ -1263,6 +1263,29 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - not built
      - The three LCRC lanes are instances of one module. Grouping them into
        one submodule would let the scheme take them as a block.
+   * - KI-73
+     - The tag tracker keeps 16 completion reports for its release
+       lookahead. When more completions are queued (lrc_order holding them
+       behind posted writes while more arrive), the newer reports are dropped
+       and their releases are handled a cycle late without a direct load, so
+       a read completed by one of them goes through the pick
+       (``test_releases_held_past_lookahead``: 32 late releases after a hold
+       of 48).
+     - allowed
+     - A deeper list costs flops for every entry. The queue of lrc_rx_tl
+       holds 512. Such a backlog lies outside the latency budget, which
+       assumes no contention, and the late path keeps one release per cycle.
+   * - KI-74
+     - The read planner asks the tag table for the offered ticket's first tag
+       whenever a load is likely, judged from registers. A ticket held in the
+       planner while a ready pick that does not fit the load rule is offered
+       gets no answer for its own tag, so when it turns ready it starts a
+       cycle later than the load rule says.
+     - allowed
+     - The load decision comes too late in the cycle to choose the table's
+       index. The cycle counts among the cycles without a planned beat that
+       the answer bound allows (fewer than 68, see Timeouts in the tag
+       tracker's unit notes).
 
 Not covered
 -----------

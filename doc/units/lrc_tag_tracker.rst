@@ -353,10 +353,17 @@ The read engine names the tag it will need in the next cycle (``r_query_tag``)
 and gets every field registered. Changes to that tag in the same cycle come
 through bypass registers, because a register file returns the old row when a
 row is read and written together. The status of a tag released in the query
-cycle is taken from the second stage. Once the first beat of a tag is planned, the
-engine holds the tag's ring fields itself and asks for the next piece's tag.
-A tag that follows a one-beat tag of the same burst therefore waits one
+cycle is taken from the second stage. Once the first beat of a tag is planned,
+the engine holds the tag's ring fields itself and asks for the next piece's
+tag. A tag that follows a one-beat tag of the same burst therefore waits one
 cycle.
+
+The engine chooses the tag it names from registers only. It names the first
+tag of the offered ticket whenever a load is likely: the planner is idle, it
+holds a waiting ticket while the pick is ready, or it is on a last beat whose
+tag is decided or whose answer is at hand. Otherwise it names its own current
+or next tag. An answer is used only for the tag it was asked for, so a wrong
+guess costs a cycle.
 
 The write engine needs the status of non-posted tags only. It keeps one bit
 per non-posted tag, set from the completing release.
