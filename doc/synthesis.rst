@@ -722,13 +722,14 @@ one for the error log. Both could be shared, which was not done.
 Tag tracker
 -----------
 
-The tracker was synthesized alone again (``LRC_SYNTH_ONLY=lrc_tag_tracker
-make synth``, 17 minutes) with the read load rule, the per-ID predecessor
-taken from ``lrc_id_order``, the split tag table and read slot modules and the
-completion ring read of two lines per access. The release lookahead and the
-registered table reads are not built yet. It misses 1.876 ns by 1,773.9 ps at
-its ports and by 873.1 ps register to register, on 4,260 endpoints (TNS
--945,535 ps).
+The tracker was synthesized alone (``LRC_SYNTH_ONLY=lrc_tag_tracker make
+synth``, 43 minutes) with the release lookahead, the release tag taken from a
+register and the direct load decided from the resolved slot. The query tag of
+the planner still waited for the load decision in that run. It misses
+1.876 ns by 468.0 ps, register to register, on 4,215 endpoints (TNS
+-420,225 ps). The path from ``cpl_release`` to ``cpl_ring_read`` is gone,
+because the ring read of a direct load now leaves from registers in the cycle
+after the release.
 
 .. list-table::
    :header-rows: 1
@@ -737,30 +738,34 @@ its ports and by 873.1 ps register to register, on 4,260 endpoints (TNS
    * - Path
      - Slack (ps)
      - Levels and route
-   * - ``cpl_release`` to ``cpl_ring_read``
-     - -1,773.9
-     - 50, the direct load from the release into the ring read
-   * - ``cpl_release`` to ``u_table/u_release/query_released``
-     - -1,360.8
-     - 61, the release through the direct load and the planner's query tag
-       into the tag table reads
-   * - ``u_read.u_order/tag_slot`` to ``u_table/u_release/query_released``
-     - -873.1
-     - 57, the slot of the completing tag through the direct load decision
-       and the query tag into the 256-to-1 reads
-   * - the same start to ``u_table/u_query`` (``split_q``, ``u_base0``,
-       ``u_base1``)
-     - -845.5 to -821.8
-     - 52 to 56, the same route into the query registers
+   * - ``u_expiry/walk_slot`` to ``u_table/quarantine_count``
+     - -468.0
+     - 52, the expiry walk's state through the planner's timeout decision
+       into the table's timeout port and the quarantine count
+   * - ``u_ahead/late_valid`` to ``u_table/quarantined``
+     - -457.5
+     - 49, the release tag through the 256-to-1 flag reads, the release
+       decision and the finish events
+   * - ``u_expiry/walk_slot`` to ``u_table/u_release/query_released``
+     - -406.9
+     - 49, the same start into the planner's query tag and the table reads
+   * - ``u_expiry/walk_slot`` to ``cpl_ring_read``
+     - -391.6
+     - the walk's state through the planner's tag decision into the ring read
+   * - ``wr_take_valid`` to ``u_table/crosses``
+     - -289.1
+     - the take of a non-posted tag into the per-tag flags
+   * - ``cpl_ring_data`` to ``u_table/quarantined``
+     - -263.1
+     - a returning ring line through the beat's consume into the finish
+       events
+   * - ``u_plan/req_slot`` to ``read_abandon``
+     - -222.0
+     - the planner's slot through the abandon decision
 
-The worst register path now starts at the tag-to-slot table of the read
-slots and runs through the direct load decision, which also checks the load
-rule of the completing slot, and the planner's query tag into the 256-to-1
-reads of the tag table. In the run before it started at the expiry walk
-(-534.1 ps). Both end in the query tag, which the release lookahead and the
-registered table reads are meant to take off the release cycle.
-
-Cells by module, each without its submodules (352,840 in all):
+Cells by module, each without its submodules (387,513 in all). The lookahead
+keeps the whole completion header in its list in this run. Keeping only the
+fields it reads removes most of its cells.
 
 .. list-table::
    :header-rows: 1
@@ -768,44 +773,46 @@ Cells by module, each without its submodules (352,840 in all):
 
    * - Module
      - Cells
-   * - ``lrc_tag_order`` (read slots, pick, direct load)
-     - 65,121
+   * - ``lrc_tag_ahead`` (release lookahead)
+     - 25,460
+   * - ``lrc_tag_order`` (read slots, pick, lookahead slot, direct load)
+     - 70,876
    * - ``lrc_id_order`` of the read slots
-     - 53,062
+     - 52,377
    * - read slot ticket fields (``lrc_regfile``, flops)
      - 20,390
    * - ``lrc_tag_order_expiry``
-     - 15,554
+     - 15,634
    * - ``lrc_tag_order_first``
-     - 9,862
+     - 9,888
    * - ``lrc_tag_order_fit``
-     - 5,050
+     - 5,172
    * - ``lrc_tag_read_out`` and its flight queue
-     - 11,871 and 10,980
+     - 12,434 and 10,980
    * - ``lrc_tag_read_plan``
-     - 2,810
+     - 2,648
    * - ``lrc_tag_table``
-     - 26,717
+     - 26,612
    * - ring bases (two ``lrc_regfile``, flops)
      - 18,104 each
-   * - ``lrc_tag_table_decide``
-     - 8,781
+   * - ``lrc_tag_table_decide`` (release and lookahead verdicts)
+     - 11,997
    * - ``lrc_tag_table_finish``
-     - 5,775
+     - 5,855
    * - ``lrc_tag_table_free`` and its FIFO
-     - 727 and 11,008
+     - 727 and 11,042
    * - ``lrc_tag_table_lookup`` and its three register files
-     - 5,119 and 3 x 112
+     - 5,180 and 3 x 112
    * - ``lrc_tag_table_records`` and its register file
-     - 1,686 and 246
+     - 1,654 and 246
    * - ``lrc_tag_table_release`` and its three register files
-     - 6,184, 8,519, 12,519 and 8,478
+     - 6,184, 8,519, 12,519 and 8,486
    * - request fields of the read engine (``lrc_regfile``)
      - 112
    * - ``lrc_tag_write`` and its ``lrc_id_order``
-     - 8,856 and 16,482
+     - 8,890 and 16,699
    * - ``lrc_tag_tracker`` itself
-     - 387
+     - 388
 
 Not run
 -------

@@ -992,21 +992,25 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        The Verilator runs of the same properties, the buffer assertions and
        the unit tests (``test_drain_cut_without_link_reset``) cover the rest.
    * - KI-29
-     - ``lrc_tag_tracker`` misses 1.876 ns by 873.1 ps register to register
-       (from ``tag_slot`` of ``lrc_tag_order`` through the direct load and the
-       planner's query tag into the 256-to-1 reads of the tag table) and by
-       1,773.9 ps at its ports (``cpl_release`` to ``cpl_ring_read``) in its
-       own run (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``, 352,840 cells).
-       In the full design of the last ``make synth`` run of one version, on
-       earlier sources, the worst path ran from ``cpl_release`` of
-       ``lrc_order`` into the tag table (-1,057.9 ps).
+     - ``lrc_tag_tracker`` misses 1.876 ns by 468.0 ps register to register
+       and by 391.6 ps at its ports in its own run
+       (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``, 387,513 cells, 4,215
+       failing endpoints). The worst paths start at the expiry walk's state
+       and run through the planner's timeout and tag decisions into the
+       table's timeout port, its 256-to-1 reads and the ring read, or start
+       at the release tag and run through the flag reads and the release
+       decision into the finish events. In the full design of the last
+       ``make synth`` run of one version, on earlier sources, the worst path
+       ran from ``cpl_release`` of ``lrc_order`` into the tag table
+       (-1,057.9 ps).
      - target miss
-     - The release cycle still drives the direct load, the first ring read
-       and the table reads. The release lookahead (each completion learned two
-       cycles ahead from registers) and the table reads from registers with
-       their own ports have not been built. The read load rule, the
-       predecessor at acceptance and the split of the table and the order
-       slots are built, and the figures above are from that version.
+     - The release lookahead is built, so no path runs from ``cpl_release``
+       to ``cpl_ring_read`` and the release indexes the tag flags from a
+       register. The planner's query tag no longer waits for the load
+       decision, but that change and the smaller lookahead list were not in
+       the run above. The expiry walk and the planner's timeout still share
+       the table's one timeout port in the cycle of the decision, and the
+       release decision still feeds the finish events in its own cycle.
    * - KI-30
      - ``lrc_rx_tl`` misses 1.876 ns in its own run
        (``LRC_SYNTH_ONLY=lrc_rx_tl make synth``) by 173.9 ps between
@@ -1081,9 +1085,9 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - allowed
      - The error is a one-cycle pulse per beat.
    * - KI-45
-     - The expiry walk, the direct load from a release and the field-read and
-       bypass paths of the read pick in ``lrc_tag_order`` are on the failing
-       paths of KI-29.
+     - The expiry walk's state in ``lrc_tag_order_expiry`` starts the worst
+       paths of KI-29, through the planner's decision of the walked piece.
+       The direct load and the release no longer are on the failing paths.
      - target miss
      - See KI-29.
    * - KI-47

@@ -38,6 +38,20 @@ module lrc_tag_ahead
   function automatic logic same(input cpl_release_t a, input cpl_release_t b);
     return a.hdr.tag == b.hdr.tag && a.ring_pos == b.ring_pos;
   endfunction
+
+  // Only the fields that the lookahead reads are kept, so that the list
+  // holds no flops for the rest of the header.
+  function automatic cpl_release_t kept(input cpl_release_t c);
+    cpl_release_t k;
+    k                    = '0;
+    k.hdr.fmt_type[6]    = c.hdr.fmt_type[6];
+    k.hdr.length         = c.hdr.length;
+    k.hdr.tag            = c.hdr.tag;
+    k.hdr.cpl_status     = c.hdr.cpl_status;
+    k.hdr.lower_address  = c.hdr.lower_address;
+    k.ring_pos           = c.ring_pos;
+    return k;
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
@@ -80,7 +94,9 @@ module lrc_tag_ahead
       count   <= '0;
       arrived <= '0;
     end else begin
-      arrived <= cpl_ahead;
+      for (int slot = 0; slot < 2; slot++) begin
+        arrived[slot] <= '{valid: cpl_ahead[slot].valid, completion: kept(cpl_ahead[slot].completion)};
+      end
       count   <= '0;
       for (int k = 0; k < DEPTH; k++) begin
         if (listed[k+int'(pop)]) begin
@@ -173,8 +189,19 @@ module lrc_tag_ahead
     end
   end
 
+  // The table's index is kept in a register of its own, so that it needs no
+  // select in the release cycle.
+  always_ff @(posedge clk) begin
+    if (take && !take_now) begin
+      rel_tag <= tag_t'(cpl_release.hdr.tag);
+    end else if (next_load) begin
+      rel_tag <= tag_t'(next_info.hdr.tag);
+    end else begin
+      rel_tag <= tag_t'(held.hdr.tag);
+    end
+  end
+
   assign rel_valid   = late_valid || take_now;
-  assign rel_tag     = late_valid ? tag_t'(late.hdr.tag) : tag_t'(held.hdr.tag);
   assign rel_info    = late_valid ? late : cpl_release;
   assign rel_matched = take_now;
   assign held_ready  = held_valid && !late_valid;
@@ -190,6 +217,9 @@ module lrc_tag_ahead
       .rst_n(rst_n),
       .seen (reset_seen)
   );
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rel_valid |-> rel_tag == (late_valid ? tag_t'(late.hdr.tag) : tag_t'(held.hdr.tag)));
 
   // lrc_rx_tl fills its slots in order
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
