@@ -69,11 +69,14 @@ module lrc_ring_pairs
   logic  [WORDS-1:0] bank_uncorrectable[BANKS];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    code_t write_code;
-    code_t read_code;
-    code_t array_code;
-    code_t bypass_code;
-    logic  bypass;  // the row read was written in the same cycle
+    code_t                      write_code;
+    code_t                      read_code;
+    code_t                      array_code;
+    code_t                      bypass_code;
+    logic                       bypass;  // the row read was written in the same cycle
+    logic                       written;  // the bank was written in the read cycle
+    logic  [BANK_ADDR_BITS-1:0] written_row;
+    logic  [BANK_ADDR_BITS-1:0] read_row_q;
 
     // A flip corrupts the stored codeword, so every read of the line shows it
     always_comb begin
@@ -122,19 +125,24 @@ module lrc_ring_pairs
     // The register file returns the old row when a row is read and written
     // in one cycle. A line whose write waited for the previous lap to be
     // released is readable from that cycle, so the new row is forwarded.
+    // The write and both rows are registered and compared in the cycle
+    // after, because the write decision of the ring arrives late and the
+    // compare would follow it.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        bypass <= 1'b0;
-      end else if (read.valid) begin
-        bypass <= write[bank] && write_addr[bank] == read_row[bank];
+        written <= 1'b0;
+      end else begin
+        written <= write[bank];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (read.valid && write[bank]) begin
-        bypass_code <= write_code;
-      end
+      written_row <= write_addr[bank];
+      read_row_q  <= read_row[bank];
+      bypass_code <= write_code;
     end
+
+    assign bypass = written && written_row == read_row_q;
 
     assign read_code = bypass ? bypass_code : array_code;
   end
