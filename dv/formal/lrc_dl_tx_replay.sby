@@ -7,7 +7,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL lrc_reset_seen.sv lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv lrc_ram.sv lrc_dl_tx_replay.sv lrc_dl_tx_replay_formal.sv --top lrc_dl_tx_replay_formal -G MIN_LENGTH=8
+read_slang -DFORMAL lrc_reset_seen.sv lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv lrc_secded_line.sv lrc_ram.sv lrc_dl_tx_replay.sv lrc_dl_tx_replay_formal.sv --top lrc_dl_tx_replay_formal -G MIN_LENGTH=8
 prep -top lrc_dl_tx_replay_formal
 memory_map
 opt -fast
@@ -18,6 +18,7 @@ opt -fast
 ../../rtl/common/lrc_secded_pkg.sv
 ../../rtl/common/lrc_secded_enc.sv
 ../../rtl/common/lrc_secded_dec.sv
+../../rtl/common/lrc_secded_line.sv
 ../../rtl/common/lrc_ram.sv
 ../../rtl/dl_tx/lrc_dl_tx_replay.sv
 lrc_dl_tx_replay_formal.sv

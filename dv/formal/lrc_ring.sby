@@ -18,9 +18,9 @@ data: smtbmc yices
 data_pairs: smtbmc yices
 
 [script]
-pointers: read_slang -DFORMAL lrc_reset_seen.sv lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv lrc_ram.sv lrc_regfile.sv lrc_ring_pairs.sv lrc_ring.sv lrc_ring_formal.sv --top lrc_ring_formal -G CHECK_DATA=0
-data: read_slang -DFORMAL lrc_reset_seen.sv lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv lrc_ram.sv lrc_regfile.sv lrc_ring_pairs.sv lrc_ring.sv lrc_ring_formal.sv --top lrc_ring_formal -G CHECK_DATA=1
-data_pairs: read_slang -DFORMAL lrc_reset_seen.sv lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv lrc_ram.sv lrc_regfile.sv lrc_ring_pairs.sv lrc_ring.sv lrc_ring_formal.sv --top lrc_ring_formal -G CHECK_DATA=1 -G PAIRS=1
+pointers: read_slang -DFORMAL lrc_reset_seen.sv lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv lrc_secded_line.sv lrc_ram.sv lrc_regfile.sv lrc_ring_pairs.sv lrc_ring.sv lrc_ring_formal.sv --top lrc_ring_formal -G CHECK_DATA=0
+data: read_slang -DFORMAL lrc_reset_seen.sv lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv lrc_secded_line.sv lrc_ram.sv lrc_regfile.sv lrc_ring_pairs.sv lrc_ring.sv lrc_ring_formal.sv --top lrc_ring_formal -G CHECK_DATA=1
+data_pairs: read_slang -DFORMAL lrc_reset_seen.sv lrc_pkg.sv lrc_secded_pkg.sv lrc_secded_enc.sv lrc_secded_dec.sv lrc_secded_line.sv lrc_ram.sv lrc_regfile.sv lrc_ring_pairs.sv lrc_ring.sv lrc_ring_formal.sv --top lrc_ring_formal -G CHECK_DATA=1 -G PAIRS=1
 prep -top lrc_ring_formal
 
 [files]
@@ -29,6 +29,7 @@ prep -top lrc_ring_formal
 ../../rtl/common/lrc_secded_pkg.sv
 ../../rtl/common/lrc_secded_enc.sv
 ../../rtl/common/lrc_secded_dec.sv
+../../rtl/common/lrc_secded_line.sv
 ../../rtl/common/lrc_ram.sv
 ../../rtl/common/lrc_regfile.sv
 ../../rtl/common/lrc_ring_pairs.sv

@@ -12,8 +12,8 @@ BUILD = REPO / "build" / "formal"
 PKG = ["rtl/lrc_pkg.sv"]
 FIFO = ["rtl/common/lrc_reset_seen.sv", "rtl/common/lrc_fifo.sv"]
 RING = PKG + ["rtl/common/lrc_secded_pkg.sv", "rtl/common/lrc_secded_enc.sv", "rtl/common/lrc_secded_dec.sv",
-              "rtl/common/lrc_reset_seen.sv", "rtl/common/lrc_ram.sv", "rtl/common/lrc_regfile.sv",
-              "rtl/common/lrc_ring_pairs.sv", "rtl/common/lrc_ring.sv"]
+              "rtl/common/lrc_secded_line.sv", "rtl/common/lrc_reset_seen.sv", "rtl/common/lrc_ram.sv",
+              "rtl/common/lrc_regfile.sv", "rtl/common/lrc_ring_pairs.sv", "rtl/common/lrc_ring.sv"]
 TAGS = PKG + FIFO + ["rtl/common/lrc_regfile.sv", "rtl/outbound/lrc_outbound_pkg.sv",
                      "rtl/outbound/lrc_tag_table_free.sv", "rtl/outbound/lrc_tag_table_lookup.sv",
                      "rtl/outbound/lrc_tag_table_release.sv", "rtl/outbound/lrc_tag_table_records.sv",
@@ -21,7 +21,8 @@ TAGS = PKG + FIFO + ["rtl/common/lrc_regfile.sv", "rtl/outbound/lrc_outbound_pkg
                      "rtl/outbound/lrc_tag_table_query.sv", "rtl/outbound/lrc_tag_table.sv"]
 ORDER = PKG + ["rtl/common/lrc_reset_seen.sv", "rtl/receive/lrc_receive_pkg.sv", "rtl/receive/lrc_order.sv"]
 REPLAY = PKG + ["rtl/common/lrc_secded_pkg.sv", "rtl/common/lrc_secded_enc.sv", "rtl/common/lrc_secded_dec.sv",
-                "rtl/common/lrc_reset_seen.sv", "rtl/common/lrc_ram.sv", "rtl/dl_tx/lrc_dl_tx_replay.sv"]
+                "rtl/common/lrc_secded_line.sv", "rtl/common/lrc_reset_seen.sv", "rtl/common/lrc_ram.sv",
+                "rtl/dl_tx/lrc_dl_tx_replay.sv"]
 
 # name, harness with its parameters, sources, cycles
 HARNESSES = [

@@ -4,6 +4,7 @@ lrc_fifo.sv
 lrc_secded_pkg.sv
 lrc_secded_enc.sv
 lrc_secded_dec.sv
+lrc_secded_line.sv
 lrc_ram.sv
 lrc_regfile.sv
 lrc_crc32_lane.sv

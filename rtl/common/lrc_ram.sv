@@ -26,17 +26,10 @@ module lrc_ram
   // ===========================================================================
   // CODEWORD LAYOUT
   // ===========================================================================
-  localparam int unsigned WORD_BITS = 64;
   localparam int unsigned CHECK_BITS = 8;
-  localparam int unsigned LAST_WORD_BITS = WIDTH - (WORDS - 1) * WORD_BITS;
   localparam int unsigned CODE_BITS = WIDTH + WORDS * CHECK_BITS;
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
   localparam bit USE_FLOPS = DEPTH * CODE_BITS <= FLOP_LIMIT_BITS;
-
-  // Word w occupies data bits [64w +: n] and check bits [WIDTH + 8w +: 8]
-  function automatic int unsigned word_bits(input int unsigned word);
-    return (word == WORDS - 1) ? LAST_WORD_BITS : WORD_BITS;
-  endfunction
 
   // ===========================================================================
   // MACRO TILING
@@ -59,9 +52,11 @@ module lrc_ram
   localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   // ===========================================================================
-  // ENCODE AND INJECT
+  // CODEWORD AND INJECTION
   // ===========================================================================
   logic [CODE_BITS-1:0] write_code;
+  logic [CODE_BITS-1:0] read_code;  // valid in the cycle after a read
+  logic                 read_pending;
   logic                 arm_single;
   logic                 arm_double;
   logic                 flip_single;
@@ -72,29 +67,26 @@ module lrc_ram
   assign do_write = req && write;
   assign do_read  = req && !write;
 
-  for (genvar word = 0; word < WORDS; word++) begin : g_encode
-    localparam int unsigned BITS = word_bits(word);
-    lrc_secded_enc #(
-        .DATA_BITS(BITS)
-    ) u_encode (
-        .data (wdata[word*WORD_BITS+:BITS]),
-        .check(write_code[WIDTH+word*CHECK_BITS+:CHECK_BITS])
-    );
-  end
-
   // A pulse in the cycle of a write corrupts that write, otherwise the next one
   assign flip_double = arm_double || inject.double_bit;
   assign flip_single = (arm_single || inject.single_bit) && !flip_double;
 
-  always_comb begin
-    write_code[WIDTH-1:0] = wdata;
-    if (flip_single || flip_double) begin
-      write_code[0] = !wdata[0];
-    end
-    if (flip_double && WIDTH > 1) begin
-      write_code[1] = !wdata[1];
-    end
-  end
+  lrc_secded_line #(
+      .WIDTH(WIDTH)
+  ) u_code (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_data   (wdata),
+      .flip         ('{single_bit: flip_single, double_bit: flip_double}),
+      .write_code   (write_code),
+      .read_valid   (read_pending),
+      .read_unused  (1'b0),
+      .read_code    (read_code),
+      .rvalid       (rvalid),
+      .rdata        (rdata),
+      .uncorrectable(uncorrectable),
+      .ecc          (ecc)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,9 +104,6 @@ module lrc_ram
   // ===========================================================================
   // STORAGE
   // ===========================================================================
-  logic [CODE_BITS-1:0] read_code;  // valid in the cycle after a read
-  logic                 read_pending;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pending <= 1'b0;
@@ -236,46 +225,6 @@ module lrc_ram
     end
 
     assign read_code = CODE_BITS'(row_out[read_row]);
-  end
-
-  // ===========================================================================
-  // DECODE AND CORRECT
-  // ===========================================================================
-  logic [WIDTH-1:0] corrected_data;
-  logic [WORDS-1:0] word_corrected;
-  logic [WORDS-1:0] word_uncorrectable;
-
-  for (genvar word = 0; word < WORDS; word++) begin : g_decode
-    localparam int unsigned BITS = word_bits(word);
-    lrc_secded_dec #(
-        .DATA_BITS(BITS)
-    ) u_decode (
-        .data         (read_code[word*WORD_BITS+:BITS]),
-        .check        (read_code[WIDTH+word*CHECK_BITS+:CHECK_BITS]),
-        .data_out     (corrected_data[word*WORD_BITS+:BITS]),
-        .corrected    (word_corrected[word]),
-        .uncorrectable(word_uncorrectable[word])
-    );
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rvalid            <= 1'b0;
-      uncorrectable     <= '0;
-      ecc.corrected     <= 1'b0;
-      ecc.uncorrectable <= 1'b0;
-    end else begin
-      rvalid            <= read_pending;
-      uncorrectable     <= read_pending ? word_uncorrectable : '0;
-      ecc.corrected     <= read_pending && |word_corrected;
-      ecc.uncorrectable <= read_pending && |word_uncorrectable;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_pending) begin
-      rdata <= corrected_data;
-    end
   end
 
   // ===========================================================================

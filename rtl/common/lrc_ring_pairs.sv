@@ -24,10 +24,8 @@ module lrc_ring_pairs
 
   localparam int unsigned BANKS = 2;
   localparam int unsigned BANK_LINES = LINES / BANKS;
-  localparam int unsigned WORD_BITS = 64;
-  localparam int unsigned CHECK_BITS = 8;
-  localparam int unsigned WORDS = DATA_BITS / WORD_BITS;
-  localparam int unsigned CODE_BITS = DATA_BITS + WORDS * CHECK_BITS;
+  localparam int unsigned WORDS = DATA_BITS / 64;
+  localparam int unsigned CODE_BITS = DATA_BITS + WORDS * lrc_secded_pkg::SECDED_CHECK_BITS;
 
   typedef logic [CODE_BITS-1:0] code_t;
 
@@ -64,49 +62,16 @@ module lrc_ring_pairs
   // ===========================================================================
   // BANKS
   // ===========================================================================
-  beat_t             bank_data         [BANKS];
-  logic  [WORDS-1:0] bank_corrected    [BANKS];
-  logic  [WORDS-1:0] bank_uncorrectable[BANKS];
+  code_t write_code[BANKS];
+  code_t bank_code [BANKS];  // row read from each bank
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    code_t                      write_code;
-    code_t                      read_code;
     code_t                      array_code;
     code_t                      bypass_code;
     logic                       bypass;  // the row read was written in the same cycle
     logic                       written;  // the bank was written in the read cycle
     logic  [BANK_ADDR_BITS-1:0] written_row;
     logic  [BANK_ADDR_BITS-1:0] read_row_q;
-
-    // A flip corrupts the stored codeword, so every read of the line shows it
-    always_comb begin
-      write_code[DATA_BITS-1:0] = write_data[bank];
-      if (inject[bank].single_bit || inject[bank].double_bit) begin
-        write_code[0] = !write_data[bank][0];
-      end
-      if (inject[bank].double_bit) begin
-        write_code[1] = !write_data[bank][1];
-      end
-    end
-
-    for (genvar word = 0; word < WORDS; word++) begin : g_word
-      lrc_secded_enc #(
-          .DATA_BITS(WORD_BITS)
-      ) u_encode (
-          .data (write_data[bank][word*WORD_BITS+:WORD_BITS]),
-          .check(write_code[DATA_BITS+word*CHECK_BITS+:CHECK_BITS])
-      );
-
-      lrc_secded_dec #(
-          .DATA_BITS(WORD_BITS)
-      ) u_decode (
-          .data         (read_code[word*WORD_BITS+:WORD_BITS]),
-          .check        (read_code[DATA_BITS+word*CHECK_BITS+:CHECK_BITS]),
-          .data_out     (bank_data[bank][word*WORD_BITS+:WORD_BITS]),
-          .corrected    (bank_corrected[bank][word]),
-          .uncorrectable(bank_uncorrectable[bank][word])
-      );
-    end
 
     lrc_regfile #(
         .WIDTH(CODE_BITS),
@@ -116,7 +81,7 @@ module lrc_ring_pairs
         .rst_n     (rst_n),
         .write     (write[bank]),
         .write_addr(write_addr[bank]),
-        .write_data(write_code),
+        .write_data(write_code[bank]),
         .read      (read.valid),
         .read_addr (read_row[bank]),
         .read_data (array_code)
@@ -139,60 +104,56 @@ module lrc_ring_pairs
     always_ff @(posedge clk) begin
       written_row <= write_addr[bank];
       read_row_q  <= read_row[bank];
-      bypass_code <= write_code;
+      bypass_code <= write_code[bank];
     end
 
     assign bypass = written && written_row == read_row_q;
-
-    assign read_code = bypass ? bypass_code : array_code;
+    assign bank_code[bank] = bypass ? bypass_code : array_code;
   end
 
   // ===========================================================================
-  // PAIR OUTPUT
+  // CODEWORDS AND PAIR OUTPUT
   // ===========================================================================
+  // Codeword k encodes the writes of bank k and decodes line k of the pair.
   // An unused second line may be stale or never written, so it is returned
   // as zero without flags or events. A gate-level run then sees no unknown
   // data from a row that was never written.
-  logic [WORDS-1:0] first_corrected;
-  logic [WORDS-1:0] second_corrected;
-  logic [WORDS-1:0] first_uncorrectable;
-  logic [WORDS-1:0] second_uncorrectable;
+  code_t                       line_code         [2];
+  ecc_event_t [1:0]            line_ecc;
+  beat_t      [1:0]            line_data;
+  logic       [1:0][WORDS-1:0] line_uncorrectable;
+  // verilator lint_off UNUSEDSIGNAL
+  // both lines are valid together, so the pair takes the first one
+  logic       [1:0]            line_valid;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign first_corrected      = swap_pending ? bank_corrected[1] : bank_corrected[0];
-  assign second_corrected     = swap_pending ? bank_corrected[0] : bank_corrected[1];
-  assign first_uncorrectable  = swap_pending ? bank_uncorrectable[1] : bank_uncorrectable[0];
-  assign second_uncorrectable = swap_pending ? bank_uncorrectable[0] : bank_uncorrectable[1];
+  assign line_code[0] = swap_pending ? bank_code[1] : bank_code[0];
+  assign line_code[1] = swap_pending ? bank_code[0] : bank_code[1];
 
-  logic                   out_valid;
-  logic  [1:0][WORDS-1:0] out_uncorrectable;
-  beat_t [1:0]            out_data;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid         <= 1'b0;
-      out_uncorrectable <= '0;
-      ecc.corrected     <= 1'b0;
-      ecc.uncorrectable <= 1'b0;
-    end else begin
-      out_valid <= read_pending;
-      out_uncorrectable[0] <= read_pending ? first_uncorrectable : '0;
-      out_uncorrectable[1] <= (read_pending && second_pending) ? second_uncorrectable : '0;
-      ecc.corrected <= read_pending && (|first_corrected || (second_pending && |second_corrected));
-      ecc.uncorrectable <= read_pending &&
-          (|first_uncorrectable || (second_pending && |second_uncorrectable));
-    end
+  for (genvar line = 0; line < 2; line++) begin : g_line
+    lrc_secded_line #(
+        .WIDTH(DATA_BITS)
+    ) u_code (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .write_data   (write_data[line]),
+        .flip         (inject[line]),
+        .write_code   (write_code[line]),
+        .read_valid   (read_pending),
+        .read_unused  (line == 1 && !second_pending),
+        .read_code    (line_code[line]),
+        .rvalid       (line_valid[line]),
+        .rdata        (line_data[line]),
+        .uncorrectable(line_uncorrectable[line]),
+        .ecc          (line_ecc[line])
+    );
   end
 
-  always_ff @(posedge clk) begin
-    if (read_pending) begin
-      out_data[0] <= swap_pending ? bank_data[1] : bank_data[0];
-      out_data[1] <= !second_pending ? '0 : swap_pending ? bank_data[0] : bank_data[1];
-    end
-  end
-
-  assign data.valid         = out_valid;
-  assign data.data          = out_data;
-  assign data.uncorrectable = out_uncorrectable;
+  assign data.valid         = line_valid[0];
+  assign data.data          = line_data;
+  assign data.uncorrectable = line_uncorrectable;
+  assign ecc.corrected      = line_ecc[0].corrected || line_ecc[1].corrected;
+  assign ecc.uncorrectable  = line_ecc[0].uncorrectable || line_ecc[1].uncorrectable;
 
   // ===========================================================================
   // ASSERTIONS

@@ -22,9 +22,9 @@ def test_order():
 
 
 COMMON = ["rtl/common/lrc_reset_seen.sv", "rtl/common/lrc_secded_pkg.sv", "rtl/common/lrc_secded_enc.sv",
-          "rtl/common/lrc_secded_dec.sv", "rtl/common/lrc_ram.sv", "rtl/common/lrc_fifo.sv",
-          "rtl/common/lrc_crc32_lane.sv", "rtl/common/lrc_regfile.sv", "rtl/common/lrc_ring_pairs.sv",
-          "rtl/common/lrc_ring.sv"]
+          "rtl/common/lrc_secded_dec.sv", "rtl/common/lrc_secded_line.sv", "rtl/common/lrc_ram.sv",
+          "rtl/common/lrc_fifo.sv", "rtl/common/lrc_crc32_lane.sv", "rtl/common/lrc_regfile.sv",
+          "rtl/common/lrc_ring_pairs.sv", "rtl/common/lrc_ring.sv"]
 
 
 def test_rx_tl():
