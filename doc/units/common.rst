@@ -44,6 +44,42 @@ blocks are combinational.
      - out
      - decoder: nonzero syndrome that matches no column
 
+``lrc_secded_line`` holds the codeword of one stored line of ``WIDTH`` bits and
+is used by ``lrc_ram`` and by each line of ``lrc_ring_pairs``, so both arrays
+encode, inject and report in the same way. Word *w* of the line occupies data
+bits [64 *w* +: *n*] and check bits [``WIDTH`` + 8 *w* +: 8], where the last
+word may be shorter than 64 bits. The write side is combinational. The read
+side decodes the codeword read from the array and registers the result, which
+is the second cycle of ``RAM_READ_LATENCY``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``write_data``, ``write_code``
+     - in/out
+     - line and its codeword, in the same cycle
+   * - ``flip``
+     - in
+     - ``single_bit`` flips data bit 0 of ``write_code``, ``double_bit`` flips
+       bits 0 and 1
+   * - ``read_valid``, ``read_code``
+     - in
+     - codeword read from the array
+   * - ``read_unused``
+     - in
+     - with ``read_valid``, report zero data, zero flags and no event
+   * - ``rvalid``, ``rdata``
+     - out
+     - corrected line, the cycle after ``read_valid``. ``rdata`` holds until
+       the next one
+   * - ``uncorrectable``, ``ecc``
+     - out
+     - one flag per 64-bit word and the ``corrected`` and ``uncorrectable``
+       pulses, with ``rvalid``
+
 RAM wrapper
 -----------
 
@@ -51,7 +87,7 @@ RAM wrapper
 are whole lines, with no mask. Each 64-bit word of a line carries its own 8 check
 bits. A read returns corrected data ``RAM_READ_LATENCY`` (2) cycles after the
 request: the first cycle is the array, the second registers the decoded and
-corrected line. A write returns nothing.
+corrected line in ``lrc_secded_line``. A write returns nothing.
 
 .. list-table::
    :header-rows: 1
@@ -317,9 +353,11 @@ verdict of a TLP may lag its last DW by up to two line boundaries.
 Pair reads. A pair read names line L (``rd_req.line``) and returns lines L and
 L + 1, wrapping at the ring end, in ``rd_data.data[0]`` and ``rd_data.data[1]``.
 The odd bank reads row L/2 and the even bank row L/2 + L[0], so both banks are
-read in every access and the decoded lines are swapped when L is odd. The data
-comes 2 cycles after the request, as with ``lrc_ram``: the register file
-registers the row, and the decoded pair is registered. ``rd_req.second`` tells
+read in every access and the two codewords are swapped when L is odd. Each
+line of the pair is then decoded and registered by its own
+``lrc_secded_line``, which also encodes the writes of the bank with the same
+index. The data comes 2 cycles after the request, as with ``lrc_ram``: the
+register file registers the row, and the decoded pair is registered. ``rd_req.second`` tells
 that the reader uses line L + 1. Without it, line L + 1 is returned as zero,
 with zero uncorrectable flags and no ``ecc`` event, because that line may be
 stale or never written. ``ecc`` pulses once per read for the lines used.
@@ -328,10 +366,14 @@ Writes go through the write port of each register file, so a read is never
 refused. A register file returns the old row when the same row is written in
 the cycle of the read. The old row holds every DW that was committed before
 that cycle, except in a line whose write waited for the previous lap to be
-released, which is written in the cycle the consumer releases that lap. The
-ring therefore keeps a copy of the codeword written in the cycle of a read and
-returns it when the read hit the written row. A pair read thus returns the
-lines as written at the end of its own cycle.
+released, which is written in the cycle the consumer releases that lap. Each
+bank therefore registers the codeword and the row it writes in every cycle,
+together with the row it reads. In the next cycle, while the register file
+returns the old row, the two rows are compared and the copy is taken instead
+when they match. A pair read thus returns the lines as written at the end of
+its own cycle. The compare is made from registers because the write decision
+of the ring is one of the deepest paths of ``lrc_rx_tl``, and a compare
+behind it did not meet the clock.
 
 Error injection with ``PAIRS`` corrupts the next line written, in the bank it
 is written to, as in ``lrc_ram``.
@@ -382,4 +424,7 @@ the LCRC), because both take each byte from bit 0 and complement the result.
        the 32 KB ring with pairs, whose consumer keeps up). Then single and
        double error injection, with pairs also on an unused and a used second
        line, and 60 short appends (some after a rollback) whose lines must read
-       back zero past the data
+       back zero past the data. Last, a line whose write waited for the
+       previous lap is read in the cycle that releases the lap. With pairs the
+       read must return the new data, without pairs it must be refused in that
+       cycle and return the new data a cycle later

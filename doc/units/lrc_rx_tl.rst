@@ -461,6 +461,9 @@ Ports
    * - ``cpl_head_late``
      - out
      - the completion head was pushed in the previous cycle, so its stamp is not yet in ``cpl_head_stamp``
+   * - ``cpl_ahead``
+     - out
+     - the completions pushed into the completion queue in this cycle, in queue order, for the release lookahead of lrc_tag_tracker. They leave with the arrivals, from the commit stage
    * - ``order_idle``
      - in
      - lrc_order holds no entry, for ``receive_empty``

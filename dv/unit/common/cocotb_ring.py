@@ -380,3 +380,69 @@ async def empty_dws_written_as_zero(dut):
         lines_checked += 1
         model.free = model.write
     assert lines_checked == 60
+
+
+@cocotb.test()
+async def read_in_release_cycle(dut):
+    """A line whose write waited for the previous lap is read in the cycle that releases that lap."""
+    bench = await start(dut, 64, 2_000)
+    model = bench.model
+    rng = bench.rng
+    ring = bench.ring
+
+    # full ring of committed lines
+    await FallingEdge(dut.clk)
+    for _ in range(bench.lines):
+        await append_line(dut, bench, [rng.getrandbits(32) for _ in range(DWS)])
+
+    # half of the first line released, then a commit inside its next lap
+    model.free = DWS // 2
+    dut.free_ptr.value = model.pointer(model.free)
+    values = [rng.getrandbits(32) for _ in range(4)]
+    data = 0
+    for value in reversed(values):
+        data = (data << 32) | value
+    start_position = model.write
+    dut.wr_valid.value = 1
+    dut.wr_data.value = data
+    dut.wr_count.value = len(values)
+    dut.commit.value = 1
+    dut.commit_ptr.value = model.pointer(start_position + len(values))
+    model.cycle(values, False, start_position + len(values))
+    await FallingEdge(dut.clk)
+    dut.wr_valid.value = 0
+    dut.commit.value = 0
+    assert int(ring.pending.value), "the line write did not wait for the previous lap"
+
+    # the rest of the lap released and the line read in the same cycle
+    line = (start_position // DWS) % bench.lines
+    model.free = DWS
+    dut.free_ptr.value = model.pointer(model.free)
+    dut.rd_valid.value = 1
+    dut.rd_line.value = line
+    dut.rd_second.value = 0
+    await ReadOnly()
+    assert int(ring.write_assembly.value), "the held line was not written in the release cycle"
+    ready = bool(dut.rd_ready.value)
+    if bench.pairs:
+        assert ready, "pair read refused"
+    else:
+        # the single-port bank refuses the read while it writes, and it is read a cycle later
+        assert not ready, "line read accepted in the cycle its bank is written"
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        assert bool(dut.rd_ready.value)
+    await FallingEdge(dut.clk)
+    dut.rd_valid.value = 0
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    assert bool(dut.rd_data_valid.value)
+    got = int(dut.rd_data.value)
+    for position in range(DWS):
+        word = (got >> (32 * position)) & 0xFFFFFFFF
+        expected = model.memory[(start_position + position) % model.capacity] \
+            if position < len(values) else 0
+        assert word == expected, f"line {line} DW {position}: {word:08x} != {expected:08x}"
+    if bench.pairs:
+        assert got >> 512 == 0, "unused second line not zero"
+    assert int(dut.rd_uncorrectable.value) == 0
