@@ -256,12 +256,10 @@ of this version, with the port delays tied to the clock tree as described
 above. Slack is in picoseconds at 1.876 ns. WNS and TNS are setup at WC, hold
 is the worst hold slack at BC, and the two register columns are the same
 checks for register-to-register paths alone. Run time is the sum of the flow
-steps on a shared machine with four cores per run. Units that were not laid
-out show as ``FAILED (not run)`` in the printed table and are left out here.
-The ``lrc_cfg`` row was printed by its own run, which wrote the port delay
-report under an earlier name (``4_lrc_port_delays.rpt``), so ``make pnr`` of
-this version prints that row as ``FAILED (no figure for
-port_delays_moved)`` until the unit is laid out again.
+steps on a shared machine with four cores per run. Each row was printed by
+the unit's own ``LRC_PNR_ONLY=<unit> make pnr``, and ``make pnr`` prints a unit
+from the work folder of its last run, so a fresh work tree prints the other
+units as ``FAILED (not run)``. Units that were not laid out are left out here.
 
 .. list-table::
    :header-rows: 1
@@ -300,13 +298,13 @@ port_delays_moved)`` until the unit is laid out again.
      - 14.3
      - 0.0
      - 0.0
-     - 16.9
+     - 16.8
      - 815.1
      - 29.8
      - 0
      - 0
-     - 12
-     - 3.9
+     - 43
+     - 3.8
      - met
    * - ``lrc_err``
      - 10,858
@@ -340,18 +338,20 @@ WC on the worst input hold paths, and the output reference
 (``settings[2008]``) after 145.7 ps at BC and 236.2 ps at WC.
 
 ``lrc_cfg`` routes with no DRC violation and meets both checks. Its worst
-setup path at WC has 164.8 ps to spare and its worst hold path at BC, from
-the ``err_interrupt`` input to the ``interrupt_seen`` register, 16.9 ps.
-Timing repair found no hold violation after the clock tree or after global
-routing, so no hold buffer was added (6,300 cells, against 6,879 with the
-earlier port delays). In the final report the input reference register
-(``mem_limit[3]``) sees the clock after 61.9 ps at BC and 113.6 ps at WC on
-the worst input hold path, and the output reference register
-(``answer_apb``) after 72.2 ps at BC and 126.0 ps at WC, so each corner's
-check takes its own tree. This run picked the reference registers after the
-clock tree only. In its final report the latest register at BC
-(``answer_apb_q``, 82.4 ps) was 10.2 ps later than the output reference,
-which led to the second choice after global routing.
+setup path at WC has 170.6 ps to spare and its worst hold path at BC, from
+the ``err_interrupt`` input to the ``interrupt_seen`` register, 16.8 ps.
+Timing repair found no violation after the clock tree or after global
+routing, so no buffer was added. The reference registers were picked at both
+points (``io_limit_upper[7]`` for inputs and ``msi_request[7]`` for outputs,
+with a WC skew of 34.6 ps and then 27.9 ps). In the final database, read with
+``report_clock_latency``, the input reference is the first register at BC
+(61.8 ps). The output reference (71.5 ps at BC) is 8.3 ps earlier than the
+last register at BC (``cfg_settings[1938]``, 79.8 ps), which the worst output
+hold path at BC (65.3 ps to spare) covers. At WC the input reference is
+0.3 ps later than the first register and the output reference 14.0 ps
+earlier than the last. The run took 43 minutes, against 12 for the earlier
+one, because detailed routing shared the machine with simulations and
+synthesis.
 
 ``lrc_err`` also routes with no DRC violation and meets both checks. Its
 worst setup path at WC, from the ``quarantine_count`` input to the storm
@@ -375,7 +375,11 @@ Runs
 All runs below used the RTL of this version unless said otherwise.
 
 - ``lrc_cfg``, port delays tied to the clock tree after the clock tree step
-  only: finished, in the table.
+  and after global routing: finished, in the table.
+- ``lrc_cfg``, port delays tied to the clock tree after the clock tree step
+  only: finished (6,300 cells, hold 16.9 ps at BC, setup met at WC, no DRC,
+  12 minutes). It wrote the port delay report under an earlier name, so
+  ``make pnr`` cannot print it, and the run above replaces it.
 - ``lrc_err``, port delays tied to the clock tree after the clock tree step
   and after global routing: finished, in the table.
 - ``lrc_regs``, the same way: finished, in the table. Hold repair added

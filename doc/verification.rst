@@ -1248,14 +1248,13 @@ No other line is a known corruption of host data or a hang of an AXI channel.
    * - KI-71
      - The layout flow takes one reference register per port for both bounds,
        chosen after the clock tree and again after global routing. In the
-       final reports the chosen registers were up to 10.7 ps off the earliest
-       or latest clock arrival at BC (``lrc_cfg`` and ``lrc_err``).
+       final databases the output references were 8.3 ps (``lrc_cfg``) and
+       10.7 ps (``lrc_err``) earlier than the last clock arrival at BC, and
+       14.0 ps at WC in ``lrc_cfg``.
      - verification limit
      - The tool keeps one reference pin per port, and detailed routing moves
        the tree after the last choice. The output hold slack of the same
-       paths (64.7 and 55.8 ps) covers the difference. The ``lrc_cfg`` run
-       wrote its port delay report under an earlier name, so ``make pnr``
-       prints its row as failed until it is laid out again.
+       paths at BC (65.3 and 55.8 ps) covers the difference.
    * - KI-72
      - The two-level layout of ``lrc_dl_rx`` takes only ``lrc_dl_rx_frame``
        and ``lrc_dl_rx_check`` as blocks (about 1,700 of the unit's 8,765
