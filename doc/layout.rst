@@ -138,22 +138,27 @@ utilization of 40 %.
      - fixed
      - about 2,860
    * - ``lrc_dl_rx``
-     - 3,450
+     - 3,631
      - from utilization
      - 40 %
-     - about 5,800
-   * - ``lrc_dl_rx_check`` (block)
-     - 1,356
-     - 38.34 × 38.34
-     - fixed
-     - about 1,560
+     - see Results
+   * - ``lrc_crc32_lane`` (block)
+     - 578
+     - from utilization
+     - 40 %
+     - about 2,800
+   * - ``lrc_dl_rx_frame`` (block)
+     - 1,902
+     - from utilization
+     - 40 %
+     - about 2,600
 
 - Placement density is 0.50 for every unit. The pin-sized dies leave the
   small units at 10 to 15 % utilization, so their cells sit in the middle of
   the core and the wires to the pins are long.
-- SRAM and register-file macros are placed by the flow's macro placer with a
-  halo of 2 µm on each side (``MACRO_PLACE_HALO``). None of the small units
-  has a macro.
+- SRAM and register-file macros, and the blocks of a two-level unit, are
+  placed by the flow's macro placer with a halo of 2 µm on each side
+  (``MACRO_PLACE_HALO``). None of the small units has a macro.
 
 Large units
 -----------
@@ -161,7 +166,8 @@ Large units
 The units above about 50,000 cells (``lrc_rx_tl``, ``lrc_dl_tx``,
 ``lrc_axi_in``, ``lrc_axi_out``, ``lrc_tx_tl``, ``lrc_tag_tracker`` and
 ``lrc_dl_rx``) would need 18 GB or more as one flat run, which the machine
-cannot give next to other work. They are laid out in two levels:
+cannot give next to other work. They are laid out in two levels, and the
+blocks are chosen so that no single run has more than about 30,000 cells:
 
 1. Each submodule listed for the unit in ``LRC_UNIT_BLOCKS`` is laid out as a
    unit of its own, with the same config and SDC, in
@@ -172,9 +178,10 @@ cannot give next to other work. They are laid out in two levels:
    abstracts as macros. They are placed like the SRAM macros, with the same
    halo.
 
-A block is laid out with its own default parameters. Only submodules that are
-instantiated once, whose defaults equal what the unit passes, and that have
-no type parameter (which a black box cannot take) are listed:
+A block is laid out once, with its own default parameters, and its abstract
+serves every instance of it in the unit. Only submodules whose instances all
+take the defaults and that have no type parameter (which a black box cannot
+take) are listed:
 
 .. list-table::
    :header-rows: 1
@@ -194,25 +201,85 @@ no type parameter (which a black box cannot take) are listed:
    * - ``lrc_axi_out``
      - ``lrc_axi_out_park``
    * - ``lrc_dl_rx``
-     - ``lrc_dl_rx_frame``, ``lrc_dl_rx_check``
+     - ``lrc_crc32_lane`` (three instances), ``lrc_dl_rx_frame``
 
-This scheme has not been run to the end. ``LRC_PNR_DRY_RUN=1`` runs none of
-the flow's tools. For each unit it prints the floorplan settings of every
-block and of the unit and the flow steps that each of them would make, and it
-fails unless the unit's config reads exactly the LEF and the per-corner
-timing models that the block runs write, and takes every block as a black box
-in synthesis. The unit's own synthesis step needs the abstracts, so the dry
-run lists it as waiting for them.
+Slang leaves the parameters of an instance, and the localparams of its
+module, on the black box, and the netlist reader of OpenROAD stops at a
+parameter list. ``syn/layout_blocks.tcl`` removes them in the unit's
+synthesis, which is why a block must take its defaults in every instance.
+Only the block lists of ``lrc_dl_rx`` have been checked against the sizes of
+their submodules. ``lrc_axi_out_read``, the largest part of ``lrc_axi_out``,
+takes a type parameter and stays in the unit's own logic.
 
-The smallest block is ``lrc_dl_rx_check`` in ``lrc_dl_rx``, with 1,356 port
-bits and about 2,100 generic cells before technology mapping (``lrc_dl_rx_frame``
-has 1,902 port bits and about 9,500). It has a die of its own, sized for its
-pins like the small units (38.34 × 38.34 µm, about 1,560 pin positions).
+``LRC_PNR_DRY_RUN=1`` runs none of the flow's tools. For each unit it prints
+the floorplan settings of every block and of the unit and the flow steps that
+each of them would make, and it fails unless the unit's config reads exactly
+the LEF and the per-corner timing models that the block runs write, and
+takes every block as a black box in synthesis. The unit's own synthesis step
+needs the abstracts, so the dry run lists it as waiting for them.
 ``LRC_PNR_ONLY=lrc_dl_rx LRC_PNR_DRY_RUN=1 make pnr`` passes on this version.
-Other blocks have no die entry yet and take a core at 40 % utilization, and
-no block's pins are placed to face the unit's logic.
-``lrc_axi_out_read``, the largest part of ``lrc_axi_out``, takes a type
-parameter and stays in the unit's own logic.
+
+Split of ``lrc_dl_rx``
+~~~~~~~~~~~~~~~~~~~~~~
+
+The parts below come from the flow's synthesis step of ``lrc_dl_rx`` run
+alone with ``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0``, which
+keeps every submodule (67,520 cells in all, against 63,056 flat in
+``make synth``). The three LCRC lanes alone come to about 42,000 cells, so no
+split that keeps them in the unit's own logic stays under 30,000 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Instances
+     - Cells, each
+     - Area, each (µm²)
+     - Ports (bits)
+     - Laid out in
+   * - ``lrc_crc32_lane``
+     - 3
+     - 13,975 to 14,043
+     - 2,005.7 to 2,014.6
+     - 578
+     - block
+   * - ``lrc_dl_rx_frame``
+     - 1
+     - 12,120
+     - 1,686.6
+     - 1,902
+     - block
+   * - ``lrc_rx_lookup``
+     - 1
+     - 10,321
+     - 1,077.4
+     - 732
+     - unit
+   * - ``lrc_dl_rx_check``
+     - 1
+     - 1,828
+     - 345.1
+     - 1,356
+     - unit
+   * - ``lrc_dl_rx_dllp``
+     - 1
+     - 1,059
+     - 162.6
+     - 211
+     - unit
+   * - own logic of ``lrc_dl_rx``
+     - 1
+     - 199
+     - 19.9
+     - 3,631 (unit ports)
+     - unit
+
+With both blocks as black boxes the flow's synthesis of the unit gives
+9,371 cells and 1,201.1 µm² of its own logic. ``lrc_dl_rx_check`` and
+``lrc_dl_rx_dllp`` are small enough to stay in it, which saves two block
+runs. Both blocks take a core at 40 % utilization, which leaves them about
+2,800 and 2,600 pin positions for 578 and 1,902 port bits. No block's pins
+are placed to face the unit's logic.
 
 Running
 -------
@@ -242,6 +309,12 @@ Running
      - No layout. Prints the table from the last run of each unit.
 
 Work folders are ``build/pnr/<unit>``, with ``pnr.log`` and ``result.txt``.
+A two-level unit is followed in the table by a row for each block, read from
+``build/pnr/<unit>/blocks/<block>``. A block that was started and not
+finished takes the unit's status, and one that was not started is
+``FAILED (not run)``. The unit's row counts each block instance as one cell
+with the area of the block's die, and its run time and memory include the
+block runs.
 A run that stops or reaches its time limit is ``FAILED``, and so is a run
 with a missing report or a figure that does not parse, a run whose port
 delays were not tied to the clock tree, and a run whose DRC count differs
@@ -411,6 +484,14 @@ All runs below used the RTL of this version unless said otherwise.
 - ``lrc_order``, with the fixed moves: stopped in global routing. After the
   clock tree step its worst setup slack was -906.0 ps, on the port path from
   ``arrival`` to ``arrival_stamp`` (-798.4 ps in synthesis).
+- ``lrc_dl_rx``, two-level with ``lrc_dl_rx_frame`` and ``lrc_dl_rx_check``
+  as blocks: did not finish and left no figures, and its work folder was not
+  kept. With the three LCRC lanes in its own logic the unit level would have
+  had about 55,000 cells (split above), and its netlist would have carried
+  the parameter list of the frame's black box, which OpenROAD does not read.
+- ``lrc_dl_rx``, two-level with ``lrc_crc32_lane`` and ``lrc_dl_rx_frame`` as
+  blocks (``LRC_PNR_ONLY=lrc_dl_rx make pnr``): running when these notes were
+  written.
 
 In the ``lrc_regs`` runs on earlier sources, setup failed on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``,
@@ -424,12 +505,8 @@ worst input path into a register runs from ``ecc`` to a CORRECTED count
 (557.4 ps), and the decode paths from the request register have 1,113.7 ps
 to spare.
 
-Not run to the end on this version: ``lrc_dl_rx``, started through the
-two-level scheme after ``lrc_regs`` and still running when these notes were
-written. Not run: ``lrc_order`` and the two-level runs of the other large
-units. In the flow's synthesis ``lrc_dl_rx_frame`` takes 1,686 µm² of the
-unit's 8,765 µm², and the three LCRC lanes stay in the unit's own logic, so
-the unit level keeps most of the unit's area.
+Not run: ``lrc_order`` and the two-level runs of the other large units.
+
 Gate-level check
 ----------------
 

@@ -888,10 +888,10 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - Only ``lrc_regs``, ``lrc_cfg`` and ``lrc_err`` are laid out clean at
        1.876 ns (``make pnr``): every net routed, no router DRC violation,
        and no negative setup slack at WC or hold slack at BC, with the port
-       delays tied to each corner's clock tree. ``lrc_order`` and the large
-       units have not been laid out, and the first two-level run through the
-       block abstraction (``lrc_dl_rx``) had not finished when these notes
-       were written.
+       delays tied to each corner's clock tree. ``lrc_dl_rx`` goes through
+       the block abstraction with the LCRC lane and the framing stage as
+       blocks, and had not finished when these notes were written.
+       ``lrc_order`` and the other large units have not been laid out.
      - not built
      - Layout runs one unit at a time beside other work, and the large units
        wait for the timing of the tag tracker and ``lrc_rx_tl``. Figures and

@@ -36,6 +36,7 @@ layout() {
   for block in $blocks; do
     echo "pnr: block $block"
     orfs "$block" "$dir/blocks/$block" "" generate_abstract
+    echo "status routed" >"$dir/blocks/$block/result.txt"
   done
   echo "pnr: unit $design"
   orfs "$design" "$dir" "$blocks" finish
@@ -45,7 +46,7 @@ layout() {
 # Prints the floorplan and the flow steps of every block and of the unit, and
 # checks that the unit reads exactly the abstracts that the blocks write
 dry_run() {
-  local design=$1 dir=$2 blocks=$3 block home results corner status=0
+  local design=$1 dir=$2 blocks=$3 block home results corner name stage printed status=0
   for block in $blocks ""; do
     if [ -n "$block" ]; then
       home="$dir/blocks/$block"
@@ -55,7 +56,6 @@ dry_run() {
       echo "pnr: unit $design"
       set -- "$design" "$dir" "$blocks"
     fi
-    local name stage printed
     for name in DIE_AREA CORE_AREA CORE_UTILIZATION PLACE_DENSITY; do
       echo "  $name: $(setting "$1" "$2" "$3" "$name")"
     done
@@ -78,26 +78,21 @@ dry_run() {
     [ -n "$block" ] || continue
 
     results=$(setting "$block" "$home" "" RESULTS_DIR)
-    if ! tr ' ' '\n' <<<"$(setting "$design" "$dir" "$blocks" ADDITIONAL_LEFS)" |
-      grep -qxF "$results/$block.lef"; then
-      echo "  $results/$block.lef is not a LEF of the unit" >&2
-      status=1
-    fi
+    unit_lists ADDITIONAL_LEFS "$results/$block.lef" ||
+      { echo "  $results/$block.lef is not a LEF of the unit" >&2; status=1; }
     for corner in $(setting "$block" "$home" "" CORNERS); do
-      if ! tr ' ' '\n' <<<"$(setting "$design" "$dir" "$blocks" "${corner}_LIB_FILES")" |
-        grep -qxF "$results/${block}_$corner.lib"; then
-        echo "  $results/${block}_$corner.lib is not read at $corner" >&2
-        status=1
-      fi
+      unit_lists "${corner}_LIB_FILES" "$results/${block}_$corner.lib" ||
+        { echo "  $results/${block}_$corner.lib is not read at $corner" >&2; status=1; }
     done
-    if ! tr ' ' '\n' <<<"$(setting "$design" "$dir" "$blocks" SYNTH_BLACKBOXES)" |
-      grep -qxF "$block"; then
-      echo "  $block is not a black box in the unit's synthesis" >&2
-      status=1
-    fi
+    unit_lists SYNTH_BLACKBOXES "$block" ||
+      { echo "  $block is not a black box in the unit's synthesis" >&2; status=1; }
     echo "  abstracts: $block.lef, ${block}_*.lib"
   done
   return $status
+}
+
+unit_lists() {
+  tr ' ' '\n' <<<"$(setting "$design" "$dir" "$blocks" "$1")" | grep -qxF "$2"
 }
 
 # UNITS
@@ -108,10 +103,7 @@ status=0
 selected=${LRC_PNR_ONLY:-${units[*]}}
 [ "${LRC_PNR_TABLE:-0}" = 0 ] || selected=""
 for design in $selected; do
-  if ! grep -qxF "$design" <(printf '%s\n' "${units[@]}"); then
-    echo "pnr: $design is not a unit" >&2
-    exit 1
-  fi
+  grep -qxF "$design" <(printf '%s\n' "${units[@]}") || { echo "pnr: $design is not a unit" >&2; exit 1; }
   dir="$work/$design"
   blocks=$(setting "$design" "$dir" "" LRC_UNIT_BLOCKS)
   if [ "${LRC_PNR_DRY_RUN:-0}" = 1 ]; then
@@ -131,12 +123,15 @@ for design in $selected; do
     0) echo "status routed" ;;
     124 | 137) echo "status timed out after $limit s" ;;
     *)
-      step=$(find "$dir" -path '*/logs/*' -name '*.log' -printf '%T@ %f\n' | sort -n | tail -1)
-      step=${step#* }
-      echo "status flow stopped in ${step:-synthesis}, see $design/pnr.log"
-      ;;
+      step=$(find "$dir" -path '*/logs/*' -name '*.log' -printf '%T@ %f\n' | sort -n | tail -1 | cut -d' ' -f2)
+      echo "status flow stopped in ${step:-synthesis}, see $design/pnr.log" ;;
   esac >"$dir/result.txt"
   echo "blocks $blocks" >>"$dir/result.txt"
+  # a block that was started and not finished shares the unit's status
+  for block in $blocks; do
+    [ ! -d "$dir/blocks/$block" ] || [ -f "$dir/blocks/$block/result.txt" ] ||
+      head -1 "$dir/result.txt" >"$dir/blocks/$block/result.txt"
+  done
 done
 [ "${LRC_PNR_DRY_RUN:-0}" = 0 ] || exit $status
 
@@ -144,8 +139,7 @@ done
 # From the report of syn/layout_report.tcl, the route metrics and DRC report,
 # and the flow's own sum of run time and peak memory over every step
 figures() {
-  local design=$1 dir="$work/$1" block logs
-  local reports="$dir/reports/asap7/$1/base"
+  local design=$1 dir=$2 block logs reports="$2/reports/asap7/$1/base"
   cat "$dir/result.txt"
   grep -q '^status routed$' "$dir/result.txt" || return 0
   cat "$reports/lrc_port_delays.rpt" "$reports/6_lrc_layout.rpt" | grep -E '^[a-z_]+ [^ ]+$'
@@ -172,29 +166,24 @@ negative() {
 # TABLE
 columns=(cells area utilization setup_wns setup_tns hold_ws internal_setup_ws internal_hold_ws
   unrouted_nets drc minutes peak_gb)
-format='%-16s %7s %9s %6s %8s %10s %8s %8s %8s %8s %5s %7s %6s  %s\n'
+format='%-20s %7s %9s %6s %8s %10s %8s %8s %8s %8s %5s %7s %6s  %s\n'
 # shellcheck disable=SC2059
 printf "\n$format" design cells "area um2" "util %" "WNS ps" "TNS ps" "hold ps" "reg WNS" \
   "reg hold" unrouted DRC minutes GB result
-failed=0
-for design in "${units[@]}"; do
-  found=""
-  if [ -f "$work/$design/result.txt" ]; then
-    found=$(figures "$design" 2>/dev/null || true)
-  fi
-  values=()
-  missing=""
+# One line of the table, failing unless the run is clean
+row() {
+  local design=$1 dir=$2 label=$3 found="" missing="" status name value values=() reasons=()
+  [ ! -f "$dir/result.txt" ] || found=$(figures "$design" "$dir" 2>/dev/null || true)
   for name in "${columns[@]}" setup_ws drc_listed port_delays_moved; do
     value=$(field "$name" "$found")
     [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || missing="$missing $name"
-    declare "$name=$value"
+    local "$name=$value"
   done
   for name in "${columns[@]}"; do
     values+=("${!name:--}")
   done
 
   status=$(field status "$found")
-  reasons=()
   if [ -z "$status" ]; then
     reasons=("not run")
   elif [ "$status" != routed ]; then
@@ -215,13 +204,22 @@ for design in "${units[@]}"; do
       negative "$internal_hold_ws" && reasons+=("hold at BC") || reasons+=("hold at BC, ports only")
     fi
   fi
-  verdict=met
-  if [ ${#reasons[@]} -gt 0 ]; then
-    verdict="FAILED ($(printf '%s; ' "${reasons[@]}" | sed 's/; $//'))"
-    failed=$((failed + 1))
-  fi
+  local verdict=met
+  [ ${#reasons[@]} -eq 0 ] || verdict="FAILED ($(printf '%s; ' "${reasons[@]}" | sed 's/; $//'))"
   # shellcheck disable=SC2059
-  printf "$format" "$design" "${values[@]}" "$verdict"
+  printf "$format" "$label" "${values[@]}" "$verdict"
+  [ ${#reasons[@]} -eq 0 ]
+}
+
+failed=0
+for design in "${units[@]}"; do
+  clean=1
+  row "$design" "$work/$design" "$design" || clean=0
+  # a two-level unit is followed by a row for each of its blocks
+  for block in $(field blocks "$(cat "$work/$design/result.txt" 2>/dev/null)"); do
+    row "$block" "$work/$design/blocks/$block" "  $block" || clean=0
+  done
+  [ $clean = 1 ] || failed=$((failed + 1))
 done
 
 echo

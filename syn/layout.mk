@@ -12,9 +12,6 @@ export CORE_AREA          = 1.08 1.08 98.28 98.28
 else ifneq ($(filter lrc_cfg,$(LRC_UNIT)),)
 export DIE_AREA           = 0 0 70.2 70.2
 export CORE_AREA          = 1.08 1.08 69.12 69.12
-else ifneq ($(filter lrc_dl_rx_check,$(LRC_UNIT)),)
-export DIE_AREA           = 0 0 38.34 38.34
-export CORE_AREA          = 1.08 1.08 37.26 37.26
 else
 export CORE_UTILIZATION   = 40
 endif
@@ -39,21 +36,23 @@ export POST_FINAL_REPORT_TCL = $(LRC_ROOT)/syn/layout_report.tcl
 # and routed with their abstracts as macros. scripts/pnr.sh passes the
 # finished blocks in LRC_BLOCKS.
 #
-# A block is laid out with its own default parameters, so only submodules
-# that are instantiated once, whose defaults equal what the unit passes and
-# that have no type parameter (which a black box cannot take) are listed.
+# A block is laid out once, with its own default parameters, and its abstract
+# serves every instance. Only submodules whose instances all take the
+# defaults and that have no type parameter (which a black box cannot take)
+# are listed.
 LRC_UNIT_BLOCKS_lrc_axi_in      = lrc_axi_in_write lrc_axi_in_read lrc_axi_in_cpl
 LRC_UNIT_BLOCKS_lrc_dl_tx       = lrc_dl_tx_buffer lrc_dl_tx_replay lrc_dl_tx_frame
 LRC_UNIT_BLOCKS_lrc_tx_tl       = lrc_tx_posted_data lrc_tx_tl_issue
 LRC_UNIT_BLOCKS_lrc_rx_tl       = lrc_rx_parse lrc_rx_header lrc_rx_store
 LRC_UNIT_BLOCKS_lrc_tag_tracker = lrc_tag_table lrc_tag_read lrc_tag_write
 LRC_UNIT_BLOCKS_lrc_axi_out     = lrc_axi_out_park
-LRC_UNIT_BLOCKS_lrc_dl_rx       = lrc_dl_rx_frame lrc_dl_rx_check
+LRC_UNIT_BLOCKS_lrc_dl_rx       = lrc_crc32_lane lrc_dl_rx_frame
 LRC_UNIT_BLOCKS                 = $(LRC_UNIT_BLOCKS_$(LRC_UNIT))
 
 ifneq ($(LRC_BLOCKS),)
 lrc_abstract = $(LRC_BLOCK_HOME)/$(1)/results/asap7/$(1)/base/$(1)$(2)
 export SYNTH_BLACKBOXES   = $(LRC_BLOCKS)
+export SYNTH_CANONICALIZE_TCL = $(LRC_ROOT)/syn/layout_blocks.tcl
 export ADDITIONAL_LEFS   += $(foreach block,$(LRC_BLOCKS),$(call lrc_abstract,$(block),.lef))
 export WC_LIB_FILES      += $(foreach block,$(LRC_BLOCKS),$(call lrc_abstract,$(block),_WC.lib))
 export BC_LIB_FILES      += $(foreach block,$(LRC_BLOCKS),$(call lrc_abstract,$(block),_BC.lib))
