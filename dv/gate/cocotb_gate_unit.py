@@ -13,6 +13,7 @@ CLOCK_PS = 1876
 AXI_AX_BITS = 97
 AXI_W_BITS = 577
 AXI_R_BITS = 523
+AXI_AR = range(2, 2 + AXI_AX_BITS)                            # ar of axi_req_t
 AXI_W = range(AXI_AX_BITS + 4, AXI_AX_BITS + 4 + AXI_W_BITS)  # w of axi_req_t
 AXI_R = range(0, AXI_R_BITS)                                  # r of axi_resp_t
 LOG_HDR = range(0, 128)                                       # log_hdr of err_report_t
@@ -26,7 +27,7 @@ ERR_MESSAGE = range(0, 18)                                    # severity and sou
 # Payload bits fed by registers without reset, each next to a valid of its
 # own, which is checked. None stands for the whole output.
 PAYLOAD_BITS = {
-    "lrc_axi_in": {"m_axi_req": AXI_W, "posted_ring_read": LINE, "dma_cpl": None,
+    "lrc_axi_in": {"m_axi_req": [*AXI_AR, *AXI_W], "posted_ring_read": LINE, "dma_cpl": None,
                    "read_buffer_data": LINE_DATA, "err": LOG_HDR},
     "lrc_axi_out": {"p_tlp": None, "np_tlp": None, "cfg_request": CFG_ACCESS, "rd_take_np": None,
                     "rd_take_info": None, "wr_take_info": None, "read_ticket": None, "write_ticket_id": None,
