@@ -97,6 +97,37 @@ class UnusedLanes:
         return int("".join(bit if bit in "01" else "0" for bit in text), 2)
 
 
+class ControlWatch:
+    """Samples the control outputs on every cycle after reset.
+
+    The monitors and drivers take an unknown valid, ready or link request as
+    low, so an unknown control output would otherwise pass unseen.
+    """
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.cycles = 0
+        self.first = None
+        self.requests_in_reset = tb.driver.ltssm.unknown_requests
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.tb.dut.clk)
+            unknown = unknown_controls(self.tb.dut)
+            if unknown:
+                self.cycles += 1
+                if self.first is None:
+                    self.first = (self.tb.cycle, unknown)
+                    self.tb.log.error(f"control outputs unknown at cycle {self.tb.cycle}: {unknown}")
+
+    def check(self):
+        assert not self.cycles, \
+            f"control outputs unknown on {self.cycles} cycles, first at cycle {self.first[0]}: {self.first[1]}"
+        requests = self.tb.driver.ltssm.unknown_requests - self.requests_in_reset
+        assert not requests, f"link requests unknown on {requests} cycles"
+
+
 class Progress:
     def __init__(self, tb):
         self.tb = tb
@@ -141,8 +172,10 @@ async def smoke(dut):
     await tb.start()
     unknown = unknown_controls(dut)
     assert not unknown, f"unknown after reset: {unknown}"
+    controls = ControlWatch(tb)
 
     await tb.link_active()
+    controls.check()
     progress.mark("link active")
     await tb.configure(subordinate_bus=0xFF)
     tb.track_inbound()
@@ -186,5 +219,6 @@ async def smoke(dut):
 
     await ClockCycles(dut.clk, 100)
     tb.check()
+    controls.check()
     progress.mark("done")
     dut._log.info(f"beats with unknown bytes in unused lanes: {lanes.passed}")
