@@ -69,17 +69,17 @@ module lrc_tag_table_decide
   // always ends it. A second copy of a piece passes lookup while the first
   // is not yet released, and is caught here against the released progress.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic verdict_t read_verdict(input flags_t f, input tlp_hdr_t hdr);
-    verdict_t   v;
-    logic       bad;
-    logic [5:0] length;
-    logic       whole;
-    bad    = hdr.cpl_status != CPL_SC;
-    length = 6'(hdr_length_dw(hdr.length));
-    whole  = length > 6'd16 - {2'b00, hdr.lower_address[5:2]};
+  function automatic verdict_t read_verdict(input flags_t f, input tlp_hdr_t header);
+    verdict_t       v;
+    logic           bad;
+    logic     [5:0] length;
+    logic           whole;
+    bad = header.cpl_status != CPL_SC;
+    length = 6'(hdr_length_dw(header.length));
+    whole = length > 6'd16 - {2'b00, header.lower_address[5:2]};
     v.fits = f.allocated && f.sent && !f.complete &&
-             (bad || (f.released ? hdr.lower_address == 7'h40 : hdr.lower_address == f.lower));
-    v.ends = v.fits && (bad || !hdr_has_data(hdr.fmt_type) || f.released || !f.crosses || whole);
+             (bad || (f.released ? header.lower_address == 7'h40 : header.lower_address == f.lower));
+    v.ends = v.fits && (bad || !hdr_has_data(header.fmt_type) || f.released || !f.crosses || whole);
     return v;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -117,7 +117,9 @@ module lrc_tag_table_decide
 
   assign rel_second = flags.released;
   assign rel_length = 6'(hdr_length_dw(hdr.length));
-  assign rel_data = hdr.cpl_status == CPL_SC && hdr_has_data(hdr.fmt_type) && !(np && np_write[np_index]);
+  assign rel_data = hdr.cpl_status == CPL_SC && hdr_has_data(
+      hdr.fmt_type
+  ) && !(np && np_write[np_index]);
   assign rel_accept = rel_take && fits;
   assign rel_unfit = rel_take && !fits;
   assign rel_crs_retry = fits && retry;
