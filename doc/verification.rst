@@ -851,6 +851,104 @@ stage of ``lrc_rx_tl``, the decode stage of ``lrc_axi_out``, the transmit
 queue and the tag table storage. Row 37 survived the unit tests at first, and
 ``test_data_credit_overflow`` was written to catch it.
 
+One failing test decides a kill, so a mutant run stops at the first one.
+``pytest -x`` ends the run of the unit's tests, and ``COCOTB_MAX_FAILURES=1``
+ends a simulation at its first failing cocotb test. Each mutant starts with
+the test that killed it last time, as named in ``dv/mutants/killers.tsv``.
+The rest of the unit's tests run only when that test passes, and the mutants
+with the longest recorded runs start first. ``scripts/mutants.py run --record``
+rewrites the table, which is committed with the script, and ``make mutants``
+only reads it. The order changes no verdict, because a mutant survives only
+when every test of its unit passes.
+
+A build error is caught in two places. The mutated tree must pass
+``verilator --lint-only`` on ``lrc_top``, and a unit model that fails to build
+leaves ``build/NAME.build_failed`` behind. Either makes the verdict a build
+error, never a kill.
+
+CI run time
+-----------
+
+``.ci/run`` runs ``make ci`` on a clean clone with ``JOBS`` set to the usable
+cores, and it must finish within 120 minutes on a machine with two cores. Most
+of that time goes to Verilator models. ``make test`` builds 37 of them and
+``make mutants`` at least one for each mutant, and every build used to compile
+the Verilator run-time library again.
+
+We cut the time with these changes. No test, proof, mutant, cover point or
+lint step was dropped or changed.
+
+- Models compile through ccache, with the cache in ``build/ccache``. The
+  run-time library is compiled once for each set of flags, and a mutant model
+  reuses the generated files that its one-line change leaves alone.
+  ``.ci/run`` installs ccache with ``apt-get`` when it is missing (KI-86).
+- A mutant run stops at its first failing test and starts with its last
+  killer, as described under Mutants.
+- ``make ci`` runs ``make lint`` and ``make elab`` side by side, and
+  ``make formal`` runs half the cores plus one tasks at a time, which is two
+  on two cores.
+- A model compile takes the cores that the process may run on, so
+  ``taskset`` or a CI runner limits it. It used to take every core of the
+  machine.
+
+The two-core baseline is one ``.ci/run`` on a clean clone of the tree before
+these changes, pinned to two cores with ``taskset`` (``nproc`` gives 2), with
+``CI=true`` and an empty ``HOME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Wall time on two cores
+   * - ``make lint``
+     - 66 s
+   * - ``make elab``
+     - 116 s
+   * - Python environment
+     - 13 s
+   * - ``make test``
+     - 42.3 minutes (274 passed, 3 expected failures)
+   * - ``make coverage``
+     - 8 s
+   * - ``make formal``
+     - 297 s
+   * - ``make mutants``
+     - 31.7 minutes (32 of 34 killed, 2 waived)
+   * - ``.ci/run``
+     - 82.3 minutes
+
+The changes were timed in CPU time (user plus system) on a machine shared
+with other work, where wall time does not repeat. On two busy cores the wall
+time is about half the CPU time. The ``make test`` rows ran its pytest command
+with ``LRC_COVERAGE=1`` on part of ``dv/`` and with an empty cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Run
+     - Before
+     - After
+   * - ``make lint`` and ``make elab`` (commands unchanged)
+     - not run
+     - 139 s
+   * - ``make test`` on ``dv/unit/common``, ``dv/unit/dl_rx``,
+       ``dv/unit/ctrl``, ``dv/formal`` and ``test_env_sim.py``, ring tests
+       left out (23 tests, 22 models)
+     - 594 s
+     - 266 s
+   * - ``make test`` on ``dv/top/test_top_basic.py`` (the ``lrc_tb_top``
+       build and five tests)
+     - not run
+     - 413 s
+   * - ``scripts/mutants.py run 1`` (an ``lrc_axi_out`` mutant)
+     - 207 s
+     - 87 s without the lint build check, which takes 26 s
+   * - ``make mutants JOBS=3``, with no killer recorded yet
+     - not run
+     - 2,815 s (32 of 34 killed, 2 waived)
+
 Known issues
 ------------
 
@@ -1119,15 +1217,16 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - AXI forbids such a burst, so only a faulty host sends one. The unit
        testbench now fails any test that sends it. The read path was not examined.
    * - KI-53
-     - ``make test`` with two jobs has not been timed, so the time of ``.ci/run``
-       on a machine with two cores is not known. On eight cores, with a layout
-       running beside it, ``.ci/run`` took 39.0 minutes against the aim of
-       about half an hour, and ``make mutants`` alone about 19.
+     - On two cores ``.ci/run`` took 82.3 minutes before the run-time changes
+       (``make test`` with two jobs 42.3, ``make mutants`` 31.7), within the
+       limit of 120. The tree with the changes has not been timed on two
+       cores. On eight cores, with a layout running beside
+       it, ``.ci/run`` took 39.0 minutes against the aim of about half an hour.
      - verification limit
-     - The machine was shared by the layout and the unit builds in every run
-       of this version, so neither figure comes from a quiet machine. The
-       mutant runs grew with the outbound unit tests, which every
-       ``lrc_tag_tracker`` and ``lrc_axi_out`` mutant runs.
+     - The changes cut the CPU time of the measured part of ``make test`` by
+       55 % and that of mutant 1 from 207 s to 87 s plus the 26 s of its lint
+       build check (CI run time). The two waived mutants still run every
+       outbound unit test.
    * - KI-56
      - The random ordering test of ``lrc_order`` does not detect a completion
        stamp compared with an arrived count one cycle old.
@@ -1264,6 +1363,13 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - not built
      - The three LCRC lanes are instances of one module. Grouping them into
        one submodule would let the scheme take them as a block.
+   * - KI-86
+     - ``.ci/run`` installs ccache with ``apt-get`` when it is missing, so a CI
+       machine without ccache needs package access and root or sudo without a
+       password. Without them ``.ci/run`` stops before ``make ci``.
+     - verification limit
+     - ccache takes the repeated compiles out of ``make test`` and
+       ``make mutants``. ``make ci`` also runs without it, only slower.
 
 Not covered
 -----------
