@@ -942,6 +942,9 @@ with ``LRC_COVERAGE=1`` on part of ``dv/`` and with an empty cache.
        build and five tests)
      - not run
      - 413 s
+   * - ``make formal JOBS=2`` (two tasks at a time, every proof passes)
+     - not run
+     - 280 s
    * - ``scripts/mutants.py run 1`` (an ``lrc_axi_out`` mutant)
      - 207 s
      - 87 s without the lint build check, which takes 26 s
