@@ -921,7 +921,8 @@ these changes, pinned to two cores with ``taskset`` (``nproc`` gives 2), with
 The changes were timed in CPU time (user plus system) on a machine shared
 with other work, where wall time does not repeat. On two busy cores the wall
 time is about half the CPU time. The ``make test`` rows ran its pytest command
-with ``LRC_COVERAGE=1`` on part of ``dv/`` and with an empty cache.
+with ``LRC_COVERAGE=1`` on part of ``dv/``. The first started with an empty
+cache, and the second found only the run-time library in it.
 
 .. list-table::
    :header-rows: 1
