@@ -265,9 +265,11 @@ The table below is the output of one ``make synth`` (``LRC_SYNTH_JOBS=3``)
 of a single version of the sources: all eleven units, the glue and the
 linked full design. The figures are at the slow corner, with the speed script
 and the flop array limit of the flow (4,096 bits), and the slack is in
-picoseconds. Times are wall-clock minutes on a shared machine. OpenSTA took
-about 12 minutes and 4.4 GB to time the full design of 1.07 million cells.
-That version came before the unit changes listed under Unit runs below.
+picoseconds. Times are wall-clock minutes on a machine shared with unit
+builds and a layout, so they are long. The whole run took 106 minutes, and
+OpenSTA took 13 minutes to time the full design of 1.11 million cells. The
+release lookahead of the tag tracker and the changes listed under Unit runs
+below came after this version.
 
 .. list-table::
    :header-rows: 1
@@ -282,77 +284,77 @@ That version came before the unit changes listed under Unit runs below.
      - Time (min)
      - Result
    * - ``lrc_axi_in``
-     - 81,040
-     - 23,832.6
-     - 37.2
+     - 83,879
+     - 24,785.2
+     - 66.7
      - 0.0
      - 0
-     - 776.5
+     - 648.2
      - 5
      - met
    * - ``lrc_dl_tx``
-     - 162,024
-     - 35,106.7
-     - -59.0
-     - -59.0
-     - 1
-     - 319.5
-     - 23
-     - ports only
+     - 160,848
+     - 35,037.2
+     - 43.0
+     - 0.0
+     - 0
+     - 387.2
+     - 12
+     - met
    * - ``lrc_tx_tl``
      - 70,317
      - 17,268.3
-     - -147.7
-     - -147.7
-     - 1
-     - 646.9
-     - 4
-     - ports only
-   * - ``lrc_rx_tl``
-     - 258,472
-     - 70,792.3
-     - 7.0
+     - 52.0
      - 0.0
      - 0
-     - 150.2
-     - 51
+     - 646.9
+     - 5
      - met
+   * - ``lrc_rx_tl``
+     - 263,888
+     - 69,138.7
+     - -173.9
+     - -202.1
+     - 4
+     - -173.9
+     - 87
+     - missed
    * - ``lrc_tag_tracker``
-     - 328,546
-     - 48,054.4
-     - -1,471.5
-     - -5,288,515.3
-     - 15,479
-     - -476.4
-     - 51
+     - 352,840
+     - 50,425.9
+     - -1,773.9
+     - -945,535.2
+     - 4,260
+     - -873.1
+     - 71
      - missed
    * - ``lrc_axi_out``
-     - 79,126
-     - 10,555.9
-     - -354.3
-     - -1,021.8
-     - 5
-     - 467.0
-     - 10
-     - ports only
-   * - ``lrc_dl_rx``
-     - 63,056
-     - 8,765.1
-     - 180.8
+     - 83,234
+     - 11,238.5
+     - 78.4
      - 0.0
      - 0
-     - 980.9
-     - 14
+     - 430.6
+     - 30
+     - met
+   * - ``lrc_dl_rx``
+     - 62,838
+     - 8,701.6
+     - 127.5
+     - 0.0
+     - 0
+     - 869.8
+     - 39
      - met
    * - ``lrc_order``
-     - 6,440
-     - 903.0
-     - -601.4
-     - -148,176.1
-     - 271
-     - 853.9
-     - 2
-     - ports only
+     - 5,849
+     - 870.4
+     - 178.2
+     - 0.0
+     - 0
+     - 598.2
+     - 1
+     - met
    * - ``lrc_err``
      - 5,553
      - 1,012.7
@@ -360,16 +362,16 @@ That version came before the unit changes listed under Unit runs below.
      - 0.0
      - 0
      - 883.7
-     - 1
+     - 2
      - met
    * - ``lrc_regs``
-     - 14,160
-     - 2,143.1
+     - 14,210
+     - 2,153.4
      - 63.6
      - 0.0
      - 0
-     - 1,191.6
-     - 2
+     - 1,113.7
+     - 3
      - met
    * - ``lrc_cfg``
      - 5,089
@@ -378,33 +380,32 @@ That version came before the unit changes listed under Unit runs below.
      - 0.0
      - 0
      - 1,274.5
-     - 1
+     - 2
      - met
    * - full design (``lrc_top``)
-     - 1,073,836
-     - 219,064.7
-     - -1,057.9
-     - -982,938.6
-     - 3,099
-     - -1,057.9
+     - 1,108,558
+     - 221,262.7
+     - -2,089.8
+     - -1,579,681.8
+     - 2,350
+     - -2,089.8
      - 3
      - missed
 
-The full design misses 1.876 ns by 1,057.9 ps on 3,099 endpoints. The paths
-that fail cross units or lie in the tag tracker:
+The full design misses 1.876 ns by 2,089.8 ps on 2,350 endpoints. Every
+failing path of the full design starts at ``cpl_release`` of ``lrc_order``:
 
-- ``cpl_release`` of ``lrc_order`` through the release stage and the answer
-  planner of the tracker into the 256-to-1 reads of its tag table (67
-  levels, -1,057.9 ps).
-- The ring room check of ``lrc_rx_tl`` through the arrivals into the
-  requester ID table of ``lrc_order`` (-550.4 ps), and the stamps back into
-  the completion queue of ``lrc_rx_tl`` (-392.0 ps).
-- The posted queue head of ``lrc_rx_tl`` through ``lrc_order`` and
-  ``write_ready`` of ``lrc_axi_in`` back to the pop (-13.5 ps).
+- through the tracker's direct load into ``cpl_ring_read`` and on into the
+  completion ring of ``lrc_rx_tl``, its bank bypass compare and read enables
+  (57 levels, -2,089.8 ps);
+- through the release stage and the answer planner of the tracker into the
+  256-to-1 reads of its tag table (61 levels, -1,107.8 ps).
 
-Every other path of the full design meets, and the worst path that ends in
-each unit is listed per submodule in ``timing.log`` (lines starting
-``lrc_module``).
+The paths that failed across units in the run before now meet. The arrivals
+from the ring room check of ``lrc_rx_tl`` into ``lrc_order`` have 382.2 ps
+of slack, and the posted queue loop through ``lrc_order`` and ``lrc_axi_in``
+335.2 ps. The worst path that ends in each unit is listed per submodule in
+``timing.log`` (lines starting ``lrc_module``).
 
 Unit runs
 ---------
