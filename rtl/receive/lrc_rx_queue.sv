@@ -190,18 +190,14 @@ module lrc_rx_queue
   // ===========================================================================
   logic return_valid;
   entry_t return_data;
-  logic [FRONT_COUNT_BITS-1:0] front_count_kept;  // the count if nothing is popped
   logic [FRONT_COUNT_BITS-1:0] front_count_next;
 
   assign return_valid = read_pipe[RAM_READ_LATENCY-1];
   assign return_data = bank_rvalid[1] ? bank_rdata[1] : bank_rdata[0];
 
-  // The pop comes from lrc_order late in the cycle, so it only selects
-  // between two counts formed ahead of it.
-  assign front_count_kept = front_count + FRONT_COUNT_BITS'($countones(
+  assign front_count_next = front_count + FRONT_COUNT_BITS'($countones(
       to_front
-  )) + FRONT_COUNT_BITS'(return_valid);
-  assign front_count_next = pop_front ? front_count_kept - 1'b1 : front_count_kept;
+  )) + FRONT_COUNT_BITS'(return_valid) - FRONT_COUNT_BITS'(pop_front);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
