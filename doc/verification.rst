@@ -1213,18 +1213,23 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        The count is a health indication, not an exact error log.
    * - KI-67
      - With the whole posted pop of ``lrc_rx_tl`` registered, which also
-       returned each posted header credit one cycle later (tried on a copy),
-       ``random_errors_s23`` timed out two CPU reads, with no MRd leaving the
-       root port for about 8,000 cycles, the completion timeout of the error
-       runs. The cause was not found.
+       returned each posted header credit one cycle later, ``random_errors_s23``
+       timed out a CPU read of 384 bytes. Its third MRd left about 3,800
+       cycles after the first two, and the read ended with SLVERR at the
+       completion timeout of the error runs (8,000 cycles). The cause was not
+       found.
      - verification limit
      - The product registers only the entry of a popped write into the
        posted data credit FIFO, and the header credit still returns in the
        cycle of the pop. ``random_errors_s23`` passes with it, as do the
        other tests of ``test_top_random.py`` (initial-state runs included),
-       ``test_top_basic.py`` and ``test_top_dma.py``. The failing variant was
-       not traced, so a sensitivity of the credit or NP issue logic to the
-       timing of the header credit is still possible.
+       ``test_top_basic.py`` and ``test_top_dma.py``. On copies, the failure
+       was seen again on the sources on which it was first found, and it
+       went away there when only the header credit delay was removed. With
+       the header credit delayed on the current sources, the test passes.
+       The delay is therefore what set the failure off, but the MRd that was
+       held back was not traced, so a sensitivity of the outbound read path
+       to the timing of inbound traffic is still possible.
    * - KI-68
      - A device write that ends on the link less than 16 cycles before or
        after the APB write of a new MSI window can be classed by either
