@@ -354,7 +354,10 @@ data), starting from the advertised values after reset and ``link_reset``.
 Data credits are 4-DW units per TLP while the ring packs DWs. The data
 credits of each popped write are therefore held in a 64-entry FIFO with the
 ring position of the write's end, and returned when the free pointer passes
-it. When the FIFO is full the posted head is held back from lrc_order.
+it. A popped write enters the FIFO from a register in the next cycle, so the
+pop from lrc_order only reaches flops here. The posted head is held back from
+lrc_order when the FIFO is full, or when one entry is left and a write waits
+in that register. The header credit of a pop returns in the cycle of the pop.
 
 A TLP with a good verdict counts against the credits received. One that would
 exceed the allocated header or data credits of its class is dropped as
