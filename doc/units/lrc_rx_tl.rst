@@ -522,6 +522,8 @@ exceeds them on purpose. The tests are:
 - the four-cycle completion latency;
 - drain and ``link_reset`` in mid-traffic, then traffic again;
 - expected completions beyond the completion ring's space;
+- 80 one-DW writes with the posted ring held, of which exactly 64 leave
+  before the data credit FIFO holds the posted head back;
 - a DMA write, Assert_INTx, a completion, an MSI and Deassert_INTx through
   both units, checked against the retirement times.
 - TLPs that end with a good verdict before their header is complete, with
