@@ -442,12 +442,6 @@ one version, and the full design has not been timed with them.
        window compare left the loop from ``posted_head`` to
        ``posted_head_pop``, which now has 348.3 ps of slack (7 levels). The
        worst path is a stamp formed from the arrival register (12 levels).
-       A later ``make synth`` of the full design gave the same figures. There
-       the worst path that ends in ``lrc_order`` runs from the check stage of
-       ``lrc_rx_tl`` into ``arrival_q`` (+382.2 ps), and the worst path of
-       the design starts at its ``cpl_release`` register and runs through
-       the tag tracker into the completion ring of ``lrc_rx_tl``
-       (-2,089.8 ps).
    * - ``lrc_rx_tl``
      - 263,888
      - -173.9
