@@ -176,7 +176,8 @@ lrc_rx_tl reports every completion it queues for lrc_order (``cpl_ahead``), and
 lrc_order releases them in the same order, two cycles after the report at the
 earliest. The tracker keeps the reports in a list of 16 entries behind a
 register that takes the port as it is, because the port arrives late in the
-cycle. The list head is resolved into registers one cycle before its release,
+cycle. Each entry holds the tag, the ring position, the lower address, the
+length, the status and whether the completion has data. The list head is resolved into registers one cycle before its release,
 and the entry behind it in every cycle the head is held, so that the next one
 is ready when the head leaves. Resolving reads the tag flags and the read slot
 by the tag of the entry, so no 256-entry selection is indexed from a port.
