@@ -723,13 +723,14 @@ Tag tracker
 -----------
 
 The tracker was synthesized alone (``LRC_SYNTH_ONLY=lrc_tag_tracker make
-synth``, 43 minutes) with the release lookahead, the release tag taken from a
-register and the direct load decided from the resolved slot. The query tag of
-the planner still waited for the load decision in that run. It misses
-1.876 ns by 468.0 ps, register to register, on 4,215 endpoints (TNS
--420,225 ps). The path from ``cpl_release`` to ``cpl_ring_read`` is gone,
-because the ring read of a direct load now leaves from registers in the cycle
-after the release.
+synth``, 32 minutes) with the release lookahead, the release tag taken from a
+register, the direct load decided from the resolved slot and the planner's
+query tag chosen from registers. It misses 1.876 ns by 458.7 ps register to
+register and by 342.1 ps at its ports, on 4,169 endpoints (TNS -346,986 ps).
+A run before the last two changes (query tag and the smaller lookahead list)
+gave -468.0 ps and 387,513 cells. The path from ``cpl_release`` to
+``cpl_ring_read`` is gone, because the ring read of a direct load now leaves
+from registers in the cycle after the release.
 
 .. list-table::
    :header-rows: 1
@@ -739,33 +740,24 @@ after the release.
      - Slack (ps)
      - Levels and route
    * - ``u_expiry/walk_slot`` to ``u_table/quarantine_count``
-     - -468.0
-     - 52, the expiry walk's state through the planner's timeout decision
-       into the table's timeout port and the quarantine count
-   * - ``u_ahead/late_valid`` to ``u_table/quarantined``
-     - -457.5
-     - 49, the release tag through the 256-to-1 flag reads, the release
-       decision and the finish events
-   * - ``u_expiry/walk_slot`` to ``u_table/u_release/query_released``
-     - -406.9
-     - 49, the same start into the planner's query tag and the table reads
-   * - ``u_expiry/walk_slot`` to ``cpl_ring_read``
-     - -391.6
-     - the walk's state through the planner's tag decision into the ring read
+     - -458.7
+     - 51, the expiry walk's state through the planner's timeout decision of
+       the walked piece into the table's timeout port and the quarantine count
+   * - the same start to ``u_table/tag_expired`` and ``u_table/quarantined``
+     - -417.0 and -392.7
+     - 52 and 54, the same route into the per-tag finish events
+   * - the same start to ``cpl_ring_read``
+     - -342.1
+     - 28, through the planner's tag decision into the ring read
    * - ``wr_take_valid`` to ``u_table/crosses``
      - -289.1
-     - the take of a non-posted tag into the per-tag flags
-   * - ``cpl_ring_data`` to ``u_table/quarantined``
-     - -263.1
-     - a returning ring line through the beat's consume into the finish
-       events
-   * - ``u_plan/req_slot`` to ``read_abandon``
-     - -222.0
-     - the planner's slot through the abandon decision
+     - 14, the take of a non-posted tag into the per-tag flags
+   * - ``u_ahead/count`` to ``u_read.u_order/held_pred``
+     - -239.5
+     - 45, the lookahead list head through the tag's slot, the slot's first
+       tag and its first-beat descriptor into the resolved registers
 
-Cells by module, each without its submodules (387,513 in all). The lookahead
-keeps the whole completion header in its list in this run. Keeping only the
-fields it reads removes most of its cells.
+Cells by module, each without its submodules (380,619 in all):
 
 .. list-table::
    :header-rows: 1
@@ -774,9 +766,9 @@ fields it reads removes most of its cells.
    * - Module
      - Cells
    * - ``lrc_tag_ahead`` (release lookahead)
-     - 25,460
+     - 18,871
    * - ``lrc_tag_order`` (read slots, pick, lookahead slot, direct load)
-     - 70,876
+     - 70,581
    * - ``lrc_id_order`` of the read slots
      - 52,377
    * - read slot ticket fields (``lrc_regfile``, flops)
@@ -786,17 +778,17 @@ fields it reads removes most of its cells.
    * - ``lrc_tag_order_first``
      - 9,888
    * - ``lrc_tag_order_fit``
-     - 5,172
+     - 5,149
    * - ``lrc_tag_read_out`` and its flight queue
      - 12,434 and 10,980
    * - ``lrc_tag_read_plan``
-     - 2,648
+     - 2,717
    * - ``lrc_tag_table``
      - 26,612
    * - ring bases (two ``lrc_regfile``, flops)
      - 18,104 each
    * - ``lrc_tag_table_decide`` (release and lookahead verdicts)
-     - 11,997
+     - 11,941
    * - ``lrc_tag_table_finish``
      - 5,855
    * - ``lrc_tag_table_free`` and its FIFO
@@ -813,6 +805,12 @@ fields it reads removes most of its cells.
      - 8,890 and 16,699
    * - ``lrc_tag_tracker`` itself
      - 388
+
+The lookahead costs 18,871 cells, most of them in the 16-entry list and its
+selects, and the lookahead verdict adds about 3,000 to the release decision.
+The worst paths now start at the expiry walk, whose position decides in the
+same cycle whether the planner's piece is timed out, and end in the table's
+finish events or the ring read. The release itself is no longer on them.
 
 Not run
 -------

@@ -992,25 +992,23 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        The Verilator runs of the same properties, the buffer assertions and
        the unit tests (``test_drain_cut_without_link_reset``) cover the rest.
    * - KI-29
-     - ``lrc_tag_tracker`` misses 1.876 ns by 468.0 ps register to register
-       and by 391.6 ps at its ports in its own run
-       (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``, 387,513 cells, 4,215
+     - ``lrc_tag_tracker`` misses 1.876 ns by 458.7 ps register to register
+       and by 342.1 ps at its ports in its own run
+       (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``, 380,619 cells, 4,169
        failing endpoints). The worst paths start at the expiry walk's state
-       and run through the planner's timeout and tag decisions into the
-       table's timeout port, its 256-to-1 reads and the ring read, or start
-       at the release tag and run through the flag reads and the release
-       decision into the finish events. In the full design of the last
-       ``make synth`` run of one version, on earlier sources, the worst path
-       ran from ``cpl_release`` of ``lrc_order`` into the tag table
-       (-1,057.9 ps).
+       and run through the planner's decision of the walked piece into the
+       table's timeout port, the per-tag finish events and the ring read. In
+       the full design of the last ``make synth`` run of one version, on
+       earlier sources, the worst path ran from ``cpl_release`` of
+       ``lrc_order`` into the tag table (-1,057.9 ps).
      - target miss
      - The release lookahead is built, so no path runs from ``cpl_release``
-       to ``cpl_ring_read`` and the release indexes the tag flags from a
-       register. The planner's query tag no longer waits for the load
-       decision, but that change and the smaller lookahead list were not in
-       the run above. The expiry walk and the planner's timeout still share
-       the table's one timeout port in the cycle of the decision, and the
-       release decision still feeds the finish events in its own cycle.
+       to ``cpl_ring_read``, and the release and the planner's query read
+       the tag flags by a tag from registers. The expiry walk and the
+       planner's timeout still share the table's one timeout port in the
+       cycle of their decision, and the resolving of the lookahead head
+       (-239.5 ps) runs the tag's slot into the slot's first-beat descriptor
+       in one cycle.
    * - KI-30
      - ``lrc_rx_tl`` misses 1.876 ns in its own run
        (``LRC_SYNTH_ONLY=lrc_rx_tl make synth``) by 173.9 ps between
