@@ -756,6 +756,17 @@ from registers in the cycle after the release.
      - -239.5
      - 45, the lookahead list head through the tag's slot, the slot's first
        tag and its first-beat descriptor into the resolved registers
+   * - ``read_abandon``, from ``u_plan/req_slot``
+     - -208.8
+     - the planner's slot through the abandon decision
+   * - ``cpl_release`` to ``u_table/quarantined``
+     - -107.4
+     - the release header through the release decision into the finish
+       events (``cpl_release_valid``: +18.0 into the ticket fields read of a
+       direct load)
+   * - ``cpl_ahead`` to ``u_ahead/arrived``
+     - +193.3
+     - the report registered as it arrives, within its 1,626 ps budget
 
 Cells by module, each without its submodules (380,619 in all):
 
