@@ -455,7 +455,10 @@ one version, and the full design has not been timed with them.
        from ``posted_head_pop`` into the posted data return miss by up to
        15.1 ps (12 levels). The ``cpl_head`` path of an earlier run (-51.1 ps,
        with the posted pop registered, which was taken back) no longer
-       fails.
+       fails. Since this run the bypass rows are compared from registers in
+       the cycle after the write, ``lrc_ram`` and the ring share one SECDED
+       line (``lrc_secded_line``) and ``cpl_ahead`` was added. The unit has
+       not been synthesized again with them.
    * - ``lrc_axi_out``
      - 83,234
      - 78.4

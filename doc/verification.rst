@@ -1008,9 +1008,9 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        predecessor at acceptance and the split of the table and the order
        slots are built, and the figures above are from that version.
    * - KI-30
-     - ``lrc_rx_tl`` misses 1.876 ns in its own run
+     - ``lrc_rx_tl`` missed 1.876 ns in its own run
        (``LRC_SYNTH_ONLY=lrc_rx_tl make synth``) by 173.9 ps between
-       registers, from ``write_rollback`` of the store stage through the
+       registers, from ``write_rollback`` of the ring write stage through the
        completion ring's write decision into the bypass register of a bank
        (29 levels), and by up to 15.1 ps at its ports, from
        ``posted_head_pop`` into the posted data return (12 levels).
@@ -1018,11 +1018,14 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        their ports.
      - target miss
      - The bypass forwards a ring line written in the cycle of its read,
-       which the two-line ring needs (DR-51); its select still waits for the
-       rollback decision of the same cycle and should be taken from
-       registers. A registered posted pop closed the port path but made
-       ``random_errors_s23`` fail (KI-67) and was taken back. The full design
-       has not been timed with the changed units.
+       which the two-line ring needs (DR-51). Its rows are now compared from
+       registers in the cycle after the write, so that path ends in plain
+       registers. The write decision still drives the write enable, address
+       and data of the bank register files in its own cycle, which had
+       13.0 ps left in that run. The unit has not been synthesized again
+       since the change. A registered posted pop closed the port path but
+       made ``random_errors_s23`` fail (KI-67) and was taken back. The full
+       design has not been timed with the changed units.
    * - KI-34
      - A fresh TLP of more than two input beats reaches ``link_tx`` one cycle
        later per beat past the second, and ``lrc_dl_tx`` grew by about 35 % in
