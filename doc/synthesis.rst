@@ -443,22 +443,21 @@ one version, and the full design has not been timed with them.
        ``posted_head_pop``, which now has 348.3 ps of slack (7 levels). The
        worst path is a stamp formed from the arrival register (12 levels).
    * - ``lrc_rx_tl``
-     - 263,888
-     - -173.9
-     - -173.9
+     - 263,322
+     - -167.4
+     - -167.4
      - missed
-     - MSI writes are marked as they are queued, and the completion ring is
-       read two lines at a time from two register-file banks. The worst path
-       runs from ``write_rollback`` of the store stage through the ring's
-       write decision into the bypass register of a bank (29 levels), which
-       forwards a line written in the cycle of its read. Three port paths
-       from ``posted_head_pop`` into the posted data return miss by up to
-       15.1 ps (12 levels). The ``cpl_head`` path of an earlier run (-51.1 ps,
-       with the posted pop registered, which was taken back) no longer
-       fails. Since this run the bypass rows are compared from registers in
+     - The bypass rows of the completion ring are compared from registers in
        the cycle after the write, ``lrc_ram`` and the ring share one SECDED
-       line (``lrc_secded_line``) and ``cpl_ahead`` was added. The unit has
-       not been synthesized again with them.
+       line (``lrc_secded_line``), and ``cpl_ahead`` is out. The bypass
+       register is no longer an endpoint (-173.9 ps in the run before). The
+       worst path still runs from ``write_rollback`` of the ring write stage
+       through the ring's write decision, now into the registered write row
+       of a bank (27 levels) and the write address of its register file
+       macros (-78.2 ps). One unbuffered gate drives that address to 18 macro
+       pins and the row register and takes 607.9 ps of the path. Port paths
+       from ``posted_head_pop`` into the posted data return miss by up to
+       22.7 ps (12 levels).
    * - ``lrc_axi_out``
      - 83,234
      - 78.4

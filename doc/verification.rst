@@ -1008,24 +1008,27 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        predecessor at acceptance and the split of the table and the order
        slots are built, and the figures above are from that version.
    * - KI-30
-     - ``lrc_rx_tl`` missed 1.876 ns in its own run
-       (``LRC_SYNTH_ONLY=lrc_rx_tl make synth``) by 173.9 ps between
+     - ``lrc_rx_tl`` misses 1.876 ns in its own run
+       (``LRC_SYNTH_ONLY=lrc_rx_tl make synth``) by 167.4 ps between
        registers, from ``write_rollback`` of the ring write stage through the
-       completion ring's write decision into the bypass register of a bank
-       (29 levels), and by up to 15.1 ps at its ports, from
+       completion ring's write decision into the registered write row of a
+       bank (27 levels), and by 78.2 ps into the write address of its
+       register files. At its ports it misses by up to 22.7 ps, from
        ``posted_head_pop`` into the posted data return (12 levels).
-       ``lrc_order`` (+178.2 ps) and ``lrc_axi_in`` (+66.7 ps) now meet with
+       ``lrc_order`` (+178.2 ps) and ``lrc_axi_in`` (+66.7 ps) meet with
        their ports.
      - target miss
      - The bypass forwards a ring line written in the cycle of its read,
        which the two-line ring needs (DR-51). Its rows are now compared from
-       registers in the cycle after the write, so that path ends in plain
-       registers. The write decision still drives the write enable, address
-       and data of the bank register files in its own cycle, which had
-       13.0 ps left in that run. The unit has not been synthesized again
-       since the change. A registered posted pop closed the port path but
-       made ``random_errors_s23`` fail (KI-67) and was taken back. The full
-       design has not been timed with the changed units.
+       registers in the cycle after the write, which removed the path into
+       the bypass register (-173.9 ps in the run before). The write decision
+       still drives the address of 18 register file macros and the row
+       register in its own cycle, through one unbuffered gate that takes
+       607.9 ps of the path. Writing the banks a cycle late from registers,
+       with the last two writes forwarded to a read, would take the decision
+       off the macros and is not built. A registered posted pop closed the
+       port path but made ``random_errors_s23`` fail (KI-67) and was taken
+       back. The full design has not been timed with the changed units.
    * - KI-34
      - A fresh TLP of more than two input beats reaches ``link_tx`` one cycle
        later per beat past the second, and ``lrc_dl_tx`` grew by about 35 % in

@@ -121,8 +121,9 @@ run were synthesized again alone (`LRC_SYNTH_ONLY`). Of those, `lrc_axi_out`,
 `lrc_axi_in`, `lrc_order`, `lrc_tx_tl`, `lrc_dl_tx`, `lrc_dl_rx` and
 `lrc_regs` meet 1.876 ns with their ports, as do `lrc_err` and `lrc_cfg` from
 the full run. `lrc_tag_tracker` misses by 873.1 ps register to register and
-by 1,773.9 ps at its ports (KI-29), and `lrc_rx_tl` by 173.9 ps register to
-register in the completion ring's bypass and by 15.1 ps at its ports (KI-30).
+by 1,773.9 ps at its ports (KI-29), and `lrc_rx_tl` by 167.4 ps register to
+register in the completion ring's write address and by 22.7 ps at its ports
+(KI-30).
 The figures are in `doc/synthesis.rst`.
 
 `make pnr` results are in `doc/layout.rst`. The port delays follow the clock
