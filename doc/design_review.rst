@@ -505,8 +505,9 @@ covering test does not exist yet says so.
      - high
      - A row written in the cycle of its read is forwarded from a bypass
        register.
-     - ring proof harness simulation (``dv/formal``); the bounded
-       ``data_pairs`` proof does not reach the case
+     - ``read_in_release_cycle`` (``dv/unit/common/cocotb_ring.py``), which
+       fails with the bypass removed. The ring proof harness simulation and
+       the bounded ``data_pairs`` proof do not reach the case.
    * - DR-52
      - The replay ring is nearly full and its free position lies inside a
        line. The open line is written whole, over DWs of the previous lap that
