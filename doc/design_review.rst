@@ -459,12 +459,14 @@ covering test does not exist yet says so.
        takes a register and a 256-entry select, so a lookahead taken there
        slips the release by a cycle.
      - high
-     - The lookahead must come at least two cycles ahead, from the completion
-       commits of ``lrc_rx_tl`` or a queue in ``lrc_order``. Not built yet
-       (KI-29). The two-line ring access already removes the extra cycle of a
-       first beat over two lines.
+     - The tracker takes each completion as ``lrc_rx_tl`` queues it
+       (``cpl_ahead``), two cycles before its earliest release, and resolves
+       it into registers a cycle before the release. The two-line ring access
+       removes the extra cycle of a first beat over two lines. The tracker
+       still misses the clock alone (KI-29).
      - ``latency_cpl_to_r``, ``latency_cpl_to_r_split``
-       (``dv/top/test_top_dma.py``), 11 cycles; the timing part is open
+       (``dv/top/test_top_dma.py``), 12 cycles, and
+       ``test_releases_held_past_lookahead`` (``dv/unit/outbound``)
    * - DR-48
      - A 4 KB read answered in 64 completions of 64 bytes sent back to back.
        The release of the last one loads the read and reads the lines of its
@@ -472,9 +474,11 @@ covering test does not exist yet says so.
        second beat is read only when it is planned, so R idles a cycle after
        the first beat.
      - low
-     - Not fixed (KI-60). The R rate target is met at 63.0 B per cycle.
+     - The release only loads the read, and its first beat is planned with
+       its ring read in the next cycle, like every later beat. The cycle is
+       the spare of the completion to RVALID budget.
      - ``r_back_to_back_releases_aligned``, ``r_back_to_back_releases_unaligned``
-       (``dv/top/test_top_perf.py``), expected failures
+       (``dv/top/test_top_perf.py``), no idle cycle
    * - DR-49
      - Default timeout. A read to a dead device is near its expiry, and a
        one-beat read to a healthy device on another ID completes 200 cycles
