@@ -1183,10 +1183,14 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        registers, from ``write_rollback`` of the ring write stage through the
        completion ring's write decision into the registered write row of a
        bank (27 levels), and by 78.2 ps into the write address of its
-       register files. At its ports it misses by up to 22.7 ps, from
-       ``posted_head_pop`` into the posted data return (12 levels).
-       ``lrc_order`` (+178.2 ps) and ``lrc_axi_in`` (+66.7 ps) meet with
-       their ports.
+       register files. That run did not yet have the registered entry of the
+       posted data credit FIFO, and missed at its ports by up to 22.7 ps from
+       ``posted_head_pop`` into the posted data return (12 levels). A run
+       with that entry and without the registered bypass compare met at every
+       port (``posted_head_pop`` +180.8 ps) and missed by 474.5 ps between
+       registers on the bypass path. Both changes have not been synthesized
+       together. ``lrc_order`` (+178.2 ps) and ``lrc_axi_in`` (+66.7 ps) meet
+       with their ports.
      - target miss
      - The bypass forwards a ring line written in the cycle of its read,
        which the two-line ring needs (DR-51). Its rows are now compared from
@@ -1196,9 +1200,12 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        register in its own cycle, through one unbuffered gate that takes
        607.9 ps of the path. Writing the banks a cycle late from registers,
        with the last two writes forwarded to a read, would take the decision
-       off the macros and is not built. A registered posted pop closed the
-       port path but made ``random_errors_s23`` fail (KI-67) and was taken
-       back. The full design has not been timed with the changed units.
+       off the macros and is not built. The posted pop keeps its header
+       credit in the cycle of the pop and passes its data credit entry
+       through a register, which closes the port path without the fault of
+       KI-67. Results of this unit vary by a few hundred picoseconds between
+       runs of nearly the same logic. The full design has not been timed with
+       the changed units.
    * - KI-34
      - A fresh TLP of more than two input beats reaches ``link_tx`` one cycle
        later per beat past the second, and ``lrc_dl_tx`` grew by about 35 % in

@@ -113,17 +113,20 @@ proofs in `doc/formal.rst` and coverage figures in `doc/coverage.rst`.
 
 ## Timing and layout
 
-The last `make synth` run that synthesized all eleven units and the glue
-from one version of the sources, on earlier sources, timed the linked full
-design (1.07 million cells) at the slow corner at 1,057.9 ps short of
-1.876 ns. The full design has not been timed since. Units changed after that
-run were synthesized again alone (`LRC_SYNTH_ONLY`). Of those, `lrc_axi_out`,
-`lrc_axi_in`, `lrc_order`, `lrc_tx_tl`, `lrc_dl_tx`, `lrc_dl_rx` and
-`lrc_regs` meet 1.876 ns with their ports, as do `lrc_err` and `lrc_cfg` from
-the full run. `lrc_tag_tracker` misses by 873.1 ps register to register and
-by 1,773.9 ps at its ports (KI-29), and `lrc_rx_tl` by 167.4 ps register to
-register in the completion ring's write address and by 22.7 ps at its ports
-(KI-30).
+One `make synth` run synthesized all eleven units and the glue from one
+version of the sources and timed the linked full design (1.11 million cells)
+at the slow corner: it missed 1.876 ns by 2,089.8 ps, and every failing path
+started at the completion release of `lrc_order` and ran through the tag
+tracker's direct load into the completion ring or the tracker's table reads.
+Nine units met the clock with their ports in that run (`lrc_axi_in`,
+`lrc_axi_out`, `lrc_dl_tx`, `lrc_dl_rx`, `lrc_tx_tl`, `lrc_order`, `lrc_err`,
+`lrc_regs`, `lrc_cfg`), and the paths across units that had failed before
+met. The release lookahead came after that version and takes that route
+away. Synthesized again alone (`LRC_SYNTH_ONLY`), `lrc_tag_tracker` now
+misses by 458.7 ps register to register and by 342.1 ps at its ports
+(KI-29), and `lrc_rx_tl` by 167.4 ps register to register in the completion
+ring's write address (KI-30), with its port path closed in a separate run.
+The full design has not been timed with them.
 The figures are in `doc/synthesis.rst`.
 
 `make pnr` results are in `doc/layout.rst`. The port delays follow the clock
