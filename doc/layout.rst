@@ -453,27 +453,39 @@ slang packs it. ``dv/gate/cocotb_gate.py`` has two tests:
 - ``smoke`` brings the link up, enumerates the endpoint through ECAM and
   compares the result with the cocotbext-pcie root complex, writes and reads
   64 bytes of MMIO, and has the device send one DMA write of 128 bytes and
-  one MSI. The checks are those of the top-level tests.
+  one MSI. The checks are those of the top-level tests. From the end of
+  reset the test also samples the control outputs and the link requests on
+  every cycle and fails if any of them is unknown, because the bus monitors
+  and the link driver take an unknown valid, ready or request as low.
 
-Two details of ``smoke`` matter on the netlist:
+The netlist run differs from the RTL run in these points, and in no other:
 
-- It leaves ``UPDATEFC_PERIOD`` at its default and uses the device model
-  that leaves FC_INIT2 only on the root port's InitFC2 set, so the link comes
-  up as in the top-level tests. It has not been run on netlists of this
-  version.
+- The testbench top is the Yosys copy of ``lrc_tb_top.sv`` described above,
+  because Icarus does not read the package types. Verilator reads the
+  original.
+- Every register and macro word starts unknown. Verilator starts them at
+  random values (``--x-initial unique``), which hides a value read before it
+  is written, so only the netlist run can show one.
+- The cells are simulated with zero delay, and the macros use the same
+  models in ``rtl/sim`` as the RTL run.
 - AXI leaves the RDATA and WDATA bytes outside the lanes of a transfer
   undefined, and data registers without reset keep them unknown on the
   netlist. The test takes such bytes as zero and fails on an unknown byte in
   a lane that the transfer uses, or in any lane of a read longer than one
-  beat.
+  beat. On the RTL these bytes are known and the check never acts.
+- ``reset_known`` requires an unknown output before reset on Icarus only.
+
+The link comes up with ``UPDATEFC_PERIOD`` at its default and the device
+model that leaves FC_INIT2 only on the root port's InitFC2 set, as in the
+top-level tests, so the link bring-up is the same in both runs.
 
 ``LRC_GATE_UNIT=lrc_regs make gate`` checks one unit netlist alone. Every
 input is held at zero, the test first shows that outputs are unknown before
 reset, and then that every output bit is known after 16 cycles of reset.
 Payload fields from registers without reset, each next to a valid of its own,
 are exempt. ``dv/gate/cocotb_gate_unit.py`` lists them by field, so the W
-channel of ``m_axi_req`` is exempt but its valid and ready bits are checked,
-and the check names the unknown bit ranges of every output.
+and AR payloads of ``m_axi_req`` are exempt but their valid and ready bits
+are checked, and the check names the unknown bit ranges of every output.
 ``python dv/gate/gate_runner.py --rtl`` runs the tests of ``cocotb_gate.py``
 on the RTL in Verilator, to check the tests themselves.
 
@@ -484,9 +496,12 @@ default) fails.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-Every netlist below comes from the ``make synth`` run of one version given in
-the synthesis notes (1,073,847 cells in all), which came before the unit
-changes listed there under Unit runs.
+The runs below used the unit netlists of one ``make synth`` (1,108,558 cells
+in the linked design) of the version before the completion lookahead from
+``lrc_rx_tl`` to the tag tracker (``cpl_ahead``), with the RTL and the
+``dv/top`` testbench of that version and the ``dv/gate`` tests of this one.
+That version writes known values into every DW of every ring line, replay
+buffer line and posted data line.
 
 .. list-table::
    :header-rows: 1
@@ -496,21 +511,36 @@ changes listed there under Unit runs.
      - Result
    * - ``make gate``
      - full design
-     - ``reset_known`` passed. ``smoke`` failed in cycle 540 at the first
-       ECAM read, whose RDATA is unknown in the four lanes it uses (KI-58)
+     - ``reset_known`` passed in 217 cycles. ``smoke`` failed, see below
+       (KI-93)
    * - ``LRC_GATE_UNIT=<unit> make gate``
      - each of the eleven units alone
      - passed, see the table below
    * - ``python dv/gate/gate_runner.py --rtl``
      - RTL in Verilator
      - both tests passed, ``reset_known`` in 217 cycles and ``smoke`` in
-       1,967 cycles
+       1,739 cycles
 
-In the full design the first ECAM read is written into line 0 of the
-completion ring in cycle 534 and read in cycle 536. Column 0 of the macro
-returns the ID bytes, and columns 1 to 3, which hold the unused DWs of the
-line and check bits that depend on them, return unknown data, so the decoded
-word is unknown.
+In ``smoke`` the link came up in cycle 104 and the registers were set by
+cycle 284. The first ECAM read (bus 1, device 0, register 0) was accepted on
+AR, and its configuration read reached the device model. In cycle 296, before
+the completion could return, ``s_axi_rvalid`` went unknown, and the read had
+no R beat by cycle 827 of ``smoke``, when the run was stopped by hand,
+because the ECAM read's cycle watchdog of 100,000 cycles would have taken
+about 15 hours. On the netlists before the known ring lines, the same read
+got its R beat with unknown data, so no netlist run has yet returned the data
+of an ECAM read.
+
+A second run of the same netlists with the tag tracker's nets written to a
+waveform from cycle 283 gave the cause. The ``expired`` register of slot 0 in
+the read ticket list of the tag tracker (``u_read.u_order.u_list``,
+``lrc_id_order``) is unknown from reset on, although ``live[0]`` is low,
+because ``deadline[0]`` has no reset and the synthesized logic does not let
+the low ``live`` bit mask it. The RTL gives zero there. The read is accepted
+into slot 0 in cycle 288, so in cycle 289 ``due_found`` of the expiry walk is
+unknown, and from cycle 290 the reported flags, the timeout report to the tag
+table and the quarantine flags of the tags hold unknown values, which reach
+``s_axi_rvalid`` in cycle 296 and never clear.
 
 .. list-table::
    :header-rows: 1
@@ -520,43 +550,43 @@ word is unknown.
      - Output bits unknown before reset
      - Output bits known after reset
    * - ``lrc_axi_in``
-     - 81,040
-     - 1,502 of 1,696
-     - 381, the rest exempt payload
+     - 83,879
+     - 1,497 of 1,696
+     - 314, the rest exempt payload
    * - ``lrc_dl_tx``
-     - 162,024
-     - 547 of 698
-     - 163, the rest exempt payload
+     - 160,848
+     - 548 of 699
+     - 164, the rest exempt payload
    * - ``lrc_tx_tl``
      - 70,317
      - 896 of 915
      - 180, the rest exempt payload
    * - ``lrc_rx_tl``
-     - 258,472
-     - 2,044 of 2,204
-     - 439, the rest exempt payload
+     - 263,888
+     - 2,564 of 2,724
+     - 447, the rest exempt payload
    * - ``lrc_tag_tracker``
-     - 328,546
-     - 1,032 of 1,056
+     - 352,840
+     - 1,033 of 1,057
      - 524, the rest exempt payload
    * - ``lrc_axi_out``
-     - 79,126
+     - 83,234
      - 1,087 of 1,878
      - 957, the rest exempt payload
    * - ``lrc_dl_rx``
-     - 63,056
+     - 62,838
      - 836 of 985
      - all
    * - ``lrc_order``
-     - 6,440
-     - 659 of 688
+     - 5,849
+     - 685 of 688
      - 42, the rest exempt payload
    * - ``lrc_err``
      - 5,553
      - 41 of 44
      - all
    * - ``lrc_regs``
-     - 14,160
+     - 14,210
      - 1,980 of 2,334
      - all
    * - ``lrc_cfg``
@@ -564,10 +594,15 @@ word is unknown.
      - 491 of 2,327
      - all
 
+The AR address and length of ``lrc_axi_in`` are now unknown after reset,
+because the AR queue holds them in registers without reset. They are exempt
+like the W payload, and ``ar_valid`` is checked.
+
 Cost of the full design
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures are from ``make gate`` on a shared machine with eight cores.
+The figures are from the ``make gate`` run above, on a shared machine with
+eight cores. Memory is the largest resident size of the process.
 
 .. list-table::
    :header-rows: 1
@@ -575,16 +610,18 @@ The figures are from ``make gate`` on a shared machine with eight cores.
    * - Step
      - Figure
    * - Compile (``iverilog``)
-     - 155 s, 11.4 GB peak
-   * - Load of the 1.0 GB ``sim.vvp``
-     - about 100 s
+     - 169 s, 11.3 GB
+   * - Load of ``sim.vvp`` before the first test
+     - about 110 s
    * - Simulation
-     - 4.2 GB, about 1.9 cycles per second
+     - 4.1 GB, 1.7 to 1.9 cycles per second
    * - ``reset_known``
-     - 217 cycles in 114 s
-   * - Whole run up to the failure in ``smoke``
-     - 10 min 53 s
+     - 217 cycles in 125 s
+   * - ``smoke`` up to the stop
+     - 827 cycles in 463 s
+   * - Whole run up to the stop
+     - 14 min 29 s
 
-At 1.9 cycles per second a passing ``smoke`` of 1,967 cycles would take about
-17 minutes, so a whole run should take about 25 minutes. This is an estimate,
-because the run stopped at cycle 540 of ``smoke``.
+A passing ``smoke`` of about 1,740 cycles would take about 16 minutes at
+these rates, so a whole passing run should take about 23 minutes. This is an
+estimate, because no run has passed ``smoke``.

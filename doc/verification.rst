@@ -1136,17 +1136,17 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        ``test_completion_behind_write_of_same_beat`` and the order proof catch
        it.
    * - KI-58
-     - The gate-level smoke test has not been run on netlists of this version.
-       On the last netlists a completion shorter than a ring line read back
-       unknown from the completion ring, because the DWs of the line that held
-       no data came from registers without reset and their check bits were
-       unknown.
-     - not built
+     - The gate-level smoke test does not pass. On the unit netlists of one
+       ``make synth`` it stops at the first ECAM read, which gets no R beat
+       because ``s_axi_rvalid`` is unknown from cycle 296 (KI-93). On the
+       netlists before, the same read returned unknown data from the
+       completion ring.
+     - verification limit
      - The rings, the replay buffer and the transmit posted data now write
-       zeros in every DW of a line that holds no data, and unit tests check
-       it (``dv/unit/common``, ``dv/unit/dl_tx``). ``make gate`` needs the
-       unit netlists of a ``make synth`` run of one version, which was not
-       run.
+       known values into every DW of a line, and unit tests check it
+       (``dv/unit/common``, ``dv/unit/dl_tx``), but no netlist run has reached
+       the ring data of a read since. ``reset_known`` and the reset check of
+       each unit netlist pass.
    * - KI-60
      - R leaves one idle cycle after the first beat of a read that its release
        loads, whatever the ring alignment, so a 4 KB read takes 65 cycles for
@@ -1264,6 +1264,20 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - not built
      - The three LCRC lanes are instances of one module. Grouping them into
        one submodule would let the scheme take them as a block.
+   * - KI-93
+     - On the netlist of ``lrc_tag_tracker``, ``expired[0]`` of the read ticket
+       list (``u_read.u_order.u_list``) is unknown after reset while
+       ``live[0]`` is low. When the first read takes slot 0, the unknown
+       value passes into the expiry walk, the timeout report and the
+       quarantine flags and holds ``s_axi_rvalid`` unknown.
+     - verification limit
+     - ``deadline`` of ``lrc_id_order`` has no reset, and the synthesized
+       ``expired`` logic does not let a low ``live`` bit mask it in
+       simulation, which the RTL does. With any known ``deadline`` the bit is
+       low, so by reasoning the silicon is not affected, but the netlist
+       cannot be checked past the first read. A reset of ``deadline`` in both
+       ticket lists should remove the source and has not been tried. Found by
+       ``make gate`` and a waveform of the tag tracker.
 
 Not covered
 -----------
