@@ -455,8 +455,10 @@ slang packs it. ``dv/gate/cocotb_gate.py`` has two tests:
   64 bytes of MMIO, and has the device send one DMA write of 128 bytes and
   one MSI. The checks are those of the top-level tests. From the end of
   reset the test also samples the control outputs and the link requests on
-  every cycle and fails if any of them is unknown, because the bus monitors
-  and the link driver take an unknown valid, ready or request as low.
+  every cycle and fails in the first cycle in which one of them is unknown,
+  because the bus monitors and the link driver take an unknown valid, ready
+  or request as low, and a read waiting on an unknown RVALID would run to
+  its watchdog.
 
 The netlist run differs from the RTL run in these points, and in no other:
 

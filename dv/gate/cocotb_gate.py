@@ -117,9 +117,10 @@ class ControlWatch:
             unknown = unknown_controls(self.tb.dut)
             if unknown:
                 self.cycles += 1
-                if self.first is None:
-                    self.first = (self.tb.cycle, unknown)
-                    self.tb.log.error(f"control outputs unknown at cycle {self.tb.cycle}: {unknown}")
+                self.first = (self.tb.cycle, unknown)
+                # Fail at once, because a read waiting on an unknown RVALID
+                # would otherwise run to its watchdog, hours away on the netlist
+                raise AssertionError(f"control outputs unknown at cycle {self.tb.cycle}: {unknown}")
 
     def check(self):
         assert not self.cycles, \
