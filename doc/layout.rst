@@ -531,9 +531,9 @@ no R beat by cycle 827 of ``smoke``, when the run was stopped by hand,
 because the ECAM read's cycle watchdog of 100,000 cycles would have taken
 about 15 hours. On the netlists before the known ring lines, the same read
 got its R beat with unknown data, so no netlist run has yet returned the data
-of an ECAM read. In that run the control watch logged the unknown output and
-would have failed the test only at its end. It now fails the test in that
-cycle.
+of an ECAM read. In the ``make gate`` run the control watch logged the
+unknown output and would have failed the test only at its end. It now fails
+the test in that cycle.
 
 A second run of the same netlists with the tag tracker's nets written to a
 waveform from cycle 283 gave the cause. The ``expired`` register of slot 0 in
