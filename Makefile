@@ -3,8 +3,18 @@
 VENV   ?= .venv
 PYTHON := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
-FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 2) / 2 )))
 export TMPDIR ?= /tmp
+
+# C++ compile cache
+# The cache lives in build/, so a clean clone starts with an empty one. Every
+# model compiles the same Verilator run-time library, and a mutant model
+# differs from the last one of its unit in a few files only.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_MAXSIZE ?= 10G
+endif
 
 .PHONY: all setup lint elab test coverage formal mutants model synth pnr gate ci clean
 
@@ -52,7 +62,10 @@ gate: setup
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) scripts/formal.sh
 
-ci: lint elab test coverage formal mutants
+# Lint and elaboration run one process each, so they share the cores
+ci:
+	$(MAKE) --no-print-directory -j2 --output-sync=target lint elab
+	$(MAKE) --no-print-directory test coverage formal mutants
 
 clean:
 	rm -rf build

@@ -354,7 +354,10 @@ data), starting from the advertised values after reset and ``link_reset``.
 Data credits are 4-DW units per TLP while the ring packs DWs. The data
 credits of each popped write are therefore held in a 64-entry FIFO with the
 ring position of the write's end, and returned when the free pointer passes
-it. When the FIFO is full the posted head is held back from lrc_order.
+it. A popped write enters the FIFO from a register in the next cycle, so the
+pop from lrc_order only reaches flops here. The posted head is held back from
+lrc_order when the FIFO is full, or when one entry is left and a write waits
+in that register. The header credit of a pop returns in the cycle of the pop.
 
 A TLP with a good verdict counts against the credits received. One that would
 exceed the allocated header or data credits of its class is dropped as
@@ -461,6 +464,9 @@ Ports
    * - ``cpl_head_late``
      - out
      - the completion head was pushed in the previous cycle, so its stamp is not yet in ``cpl_head_stamp``
+   * - ``cpl_ahead``
+     - out
+     - the completions pushed into the completion queue in this cycle, in queue order, for the release lookahead of lrc_tag_tracker. They leave with the arrivals, from the commit stage
    * - ``order_idle``
      - in
      - lrc_order holds no entry, for ``receive_empty``
@@ -519,6 +525,8 @@ exceeds them on purpose. The tests are:
 - the four-cycle completion latency;
 - drain and ``link_reset`` in mid-traffic, then traffic again;
 - expected completions beyond the completion ring's space;
+- 80 one-DW writes with the posted ring held, of which exactly 64 leave
+  before the data credit FIFO holds the posted head back;
 - a DMA write, Assert_INTx, a completion, an MSI and Deassert_INTx through
   both units, checked against the retirement times.
 - TLPs that end with a good verdict before their header is complete, with
