@@ -627,6 +627,14 @@ unknown, and from cycle 290 the reported flags, the timeout report to the tag
 table and the quarantine flags of the tags hold unknown values, which reach
 ``s_axi_rvalid`` in cycle 296 and never clear.
 
+A third run of the same netlists forced ``expired`` of both ticket lists
+(``u_read.u_order.u_list`` and ``u_write.u_list``) low from the start, as an
+experiment and not as a pass. Then the first two ECAM reads returned known
+data (``0x56781234`` for the ID register), so the completion ring lines of
+this version read back known on the netlist. In cycle 366, during the third
+ECAM read, ``link_disable_req`` went unknown. This second source has not been
+traced (KI-94).
+
 .. list-table::
    :header-rows: 1
 

@@ -1309,15 +1309,16 @@ No other line is a known corruption of host data or a hang of an AXI channel.
    * - KI-58
      - The gate-level smoke test does not pass. On the unit netlists of one
        ``make synth`` it stops at the first ECAM read, which gets no R beat
-       because ``s_axi_rvalid`` is unknown from cycle 296 (KI-93). On the
-       netlists before, the same read returned unknown data from the
-       completion ring.
+       because ``s_axi_rvalid`` is unknown from cycle 296 (KI-93), and a
+       second unknown output follows later (KI-94). On the netlists before,
+       the same read returned unknown data from the completion ring.
      - verification limit
      - The rings, the replay buffer and the transmit posted data now write
        known values into every DW of a line, and unit tests check it
-       (``dv/unit/common``, ``dv/unit/dl_tx``), but no netlist run has reached
-       the ring data of a read since. ``reset_known`` and the reset check of
-       each unit netlist pass.
+       (``dv/unit/common``, ``dv/unit/dl_tx``). With KI-93 masked, two ECAM
+       reads returned known data from the ring on the netlist before KI-94
+       stopped the test. ``reset_known`` and the reset check of each unit
+       netlist pass.
    * - KI-62
      - The read load rule compares a read's last beat with the deadline of the
        oldest read not yet loaded only, not with the earliest deadline of all
@@ -1492,6 +1493,15 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        cannot be checked past the first read. A reset of ``deadline`` in both
        ticket lists should remove the source and has not been tried. Found by
        ``make gate`` and a waveform of the tag tracker.
+   * - KI-94
+     - With KI-93 masked on the netlist (``expired`` of both ticket lists
+       forced low), ``link_disable_req`` goes unknown in cycle 366 of the
+       gate-level smoke test, during the third ECAM read, after two ECAM
+       reads returned known data.
+     - verification limit
+     - Found by a run of ``dv/gate/cocotb_gate.py`` on the netlists of
+       ``make gate`` with the force added. The source has not been traced, so
+       it is not known whether the RTL or only the netlist run is affected.
 
 Not covered
 -----------
