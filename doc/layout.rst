@@ -620,13 +620,14 @@ A second run of the same netlists with the tag tracker's nets written to a
 waveform from cycle 283 gave the cause. The ``expired`` register of slot 0 in
 the read ticket list of the tag tracker (``u_read.u_order.u_list``,
 ``lrc_id_order``) is already unknown in cycle 283, although ``live[0]`` is
-low, because ``deadline[0]`` has no reset and the synthesized logic does not
-let the low ``live`` bit mask it. The RTL gives zero there. The read is
-accepted into slot 0 in cycle 288, so in cycle 289 ``due_found`` of the
-expiry walk is unknown, and from cycle 290 the reported flags, the timeout
-report to the tag table and the quarantine flags of the tags hold unknown
-values, which reach ``s_axi_rvalid`` in cycle 296. In the ``make gate`` run
-it stayed unknown up to the stop.
+low, where the RTL gives zero. ``deadline[0]`` has no reset, and we take it
+that the synthesized logic does not let the low ``live`` bit mask it. The
+gates of that cone were not traced. The read is accepted into slot 0 in cycle
+288, so in cycle 289 ``due_found`` of the expiry walk is unknown, and from
+cycle 290 the reported flags, the timeout report to the tag table and the
+quarantine flags of the tags hold unknown values, which reach
+``s_axi_rvalid`` in cycle 296. In the ``make gate`` run it stayed unknown up
+to the stop.
 
 A third run of the same netlists forced ``expired`` of both ticket lists
 (``u_read.u_order.u_list`` and ``u_write.u_list``) low from the start, as an

@@ -1487,8 +1487,8 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        quarantine flags and holds ``s_axi_rvalid`` unknown.
      - verification limit
      - ``deadline`` of ``lrc_id_order`` has no reset, and the synthesized
-       ``expired`` logic does not let a low ``live`` bit mask it in
-       simulation, which the RTL does. With any known ``deadline`` the bit is
+       ``expired`` logic most likely does not let a low ``live`` bit mask it
+       in simulation, which the RTL does (the gates were not traced). With any known ``deadline`` the bit is
        low, so by reasoning the silicon is not affected, but the netlist
        cannot be checked past the first read. A reset of ``deadline`` in both
        ticket lists should remove the source and has not been tried. Found by
