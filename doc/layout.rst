@@ -634,7 +634,8 @@ A third run of the same netlists forced ``expired`` of both ticket lists
 experiment and not as a pass. Then the first two ECAM reads returned known
 data (``0x56781234`` for the ID register), so the completion ring lines of
 this version read back known on the netlist. In cycle 366, during the third
-ECAM read, ``link_disable_req`` went unknown. This second source has not been
+ECAM read, ``link_disable_req`` went unknown, and that read had no R beat by
+cycle 490, when the run was stopped by hand. This second source has not been
 traced (KI-94).
 
 .. list-table::
