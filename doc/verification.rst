@@ -1320,17 +1320,18 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        ``test_completion_behind_write_of_same_beat`` and the order proof catch
        it.
    * - KI-58
-     - The gate-level smoke test has not been run on netlists of this version.
-       On the last netlists a completion shorter than a ring line read back
-       unknown from the completion ring, because the DWs of the line that held
-       no data came from registers without reset and their check bits were
-       unknown.
-     - not built
+     - The gate-level smoke test does not pass. On the unit netlists of one
+       ``make synth`` it stops at the first ECAM read, which gets no R beat
+       because ``s_axi_rvalid`` is unknown from cycle 296 (KI-93), and a
+       second unknown output follows later (KI-94). On the netlists before,
+       the same read returned unknown data from the completion ring.
+     - verification limit
      - The rings, the replay buffer and the transmit posted data now write
-       zeros in every DW of a line that holds no data, and unit tests check
-       it (``dv/unit/common``, ``dv/unit/dl_tx``). ``make gate`` needs the
-       unit netlists of a ``make synth`` run of one version, which was not
-       run.
+       known values into every DW of a line, and unit tests check it
+       (``dv/unit/common``, ``dv/unit/dl_tx``). With KI-93 masked, two ECAM
+       reads returned known data from the ring on the netlist before KI-94
+       stopped the test. ``reset_known`` and the reset check of each unit
+       netlist pass.
    * - KI-62
      - The read load rule compares a read's last beat with the deadline of the
        oldest read not yet loaded only, not with the earliest deadline of all
@@ -1491,6 +1492,29 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        the outcomes follow in time order. The idle count of the back-to-back
        test takes a read as waiting from 12 cycles after its last completion,
        the completion to RVALID target.
+   * - KI-93
+     - On the netlist of ``lrc_tag_tracker``, ``expired[0]`` of the read ticket
+       list (``u_read.u_order.u_list``) is unknown after reset while
+       ``live[0]`` is low. When the first read takes slot 0, the unknown
+       value passes into the expiry walk, the timeout report and the
+       quarantine flags and holds ``s_axi_rvalid`` unknown.
+     - verification limit
+     - ``deadline`` of ``lrc_id_order`` has no reset, and the synthesized
+       ``expired`` logic most likely does not let a low ``live`` bit mask it
+       in simulation, which the RTL does (the gates were not traced). With any known ``deadline`` the bit is
+       low, so by reasoning the silicon is not affected, but the netlist
+       cannot be checked past the first read. A reset of ``deadline`` in both
+       ticket lists should remove the source and has not been tried. Found by
+       ``make gate`` and a waveform of the tag tracker.
+   * - KI-94
+     - With KI-93 masked on the netlist (``expired`` of both ticket lists
+       forced low), ``link_disable_req`` goes unknown in cycle 366 of the
+       gate-level smoke test, during the third ECAM read, after two ECAM
+       reads returned known data.
+     - verification limit
+     - Found by a run of ``dv/gate/cocotb_gate.py`` on the netlists of
+       ``make gate`` with the force added. The source has not been traced, so
+       it is not known whether the RTL or only the netlist run is affected.
 
 Not covered
 -----------
