@@ -136,19 +136,24 @@ or hold slack at BC at 1.876 ns. The other units have not been laid out. The
 block is laid out unit by unit, and units above about 50,000 cells go through
 the flow's block abstraction, whose first run (`lrc_dl_rx`) has not finished.
 
-`make gate` has not been run on netlists of this version (KI-58). On the last
-netlists its reset check passed and its smoke test failed on unknown data from
-the completion ring, which every RAM line now avoids by writing zeros where
-it holds no data.
+`make gate` ran on the netlists of the full-design synthesis above. Its reset
+check passed: every control output is known after reset. Its smoke test
+failed at the first ECAM read, whose RVALID turned unknown because the
+deadline registers of the tag tracker's read tickets have no reset and the
+synthesized expiry logic lets their unknown value through where the RTL
+masks it with the ticket's live bit (KI-93). With that net forced in a
+trial, the ECAM reads returned known data from the completion ring, and a
+later unknown link disable request stopped the run (KI-94). Every unit
+netlist passes the reset check alone. The runs are described in
+`doc/layout.rst`.
 
 ## Release
 
 This version is not release 1.0. In the way are the timing misses above
-(KI-29, KI-30) and the full design timed from one version, the layout of
-every unit but `lrc_regs`, `lrc_cfg` and `lrc_err`, the gate-level run on
-netlists of this version (KI-58), the idle R cycle after the first beat
-of a read answered by its release (KI-60), and the idle R cycles between
-one-beat reads whose completions arrive back to back (KI-89). The known issues are listed in
+(KI-29, KI-30) and the full design timed clean from one version, the layout
+of the units not yet laid out, the gate-level smoke test (KI-58, KI-93,
+KI-94), and the idle R cycles between one-beat reads whose completions
+arrive back to back (KI-89). The known issues are listed in
 `doc/verification.rst`, each with its kind. The only one that can return
 wrong data to the host is KI-11, a completion that a device sends twice for a
 tag that was since reused, which PCI Express gives a root port no means to
