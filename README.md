@@ -138,10 +138,10 @@ the flow's block abstraction, whose first run (`lrc_dl_rx`) has not finished.
 
 `make gate` ran on the netlists of the full-design synthesis above. Its reset
 check passed: every control output is known after reset. Its smoke test
-failed at the first ECAM read, whose RVALID turned unknown because the
-deadline registers of the tag tracker's read tickets have no reset and the
-synthesized expiry logic lets their unknown value through where the RTL
-masks it with the ticket's live bit (KI-93). With that net forced in a
+failed at the first ECAM read, whose RVALID turned unknown. It was traced to
+the expiry flag of a read ticket in the tag tracker, which turns unknown
+while the ticket is not live: the deadline registers have no reset, and in
+the netlist their unknown value reaches the flag (KI-93). With that net forced in a
 trial, the ECAM reads returned known data from the completion ring, and a
 later unknown link disable request stopped the run (KI-94). Every unit
 netlist passes the reset check alone. The runs are described in
