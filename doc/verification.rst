@@ -1166,9 +1166,10 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        failing endpoints). The worst paths start at the expiry walk's state
        and run through the planner's decision of the walked piece into the
        table's timeout port, the per-tag finish events and the ring read. In
-       the full design of the last ``make synth`` run of one version, on
-       earlier sources, the worst path ran from ``cpl_release`` of
-       ``lrc_order`` into the tag table (-1,057.9 ps).
+       the full design of the last ``make synth`` run of one version, which
+       came before the release lookahead, the worst path ran from
+       ``cpl_release`` of ``lrc_order`` through the direct load into the
+       completion ring of ``lrc_rx_tl`` (-2,089.8 ps).
      - target miss
      - The release lookahead is built, so no path runs from ``cpl_release``
        to ``cpl_ring_read``, and the release and the planner's query read
