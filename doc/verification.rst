@@ -1464,11 +1464,12 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        (``read_issue`` needs ``!bank_write[ram_head[0]]``). With completions
        pushed two per cycle both banks are written in every cycle, so no read
        is issued, the four-entry front runs empty and ``cpl_head_valid`` is low
-       on 30 of the 33 testbench cycles from 1043 to 1075 in ``_s95``. A read is issued
-       only in the cycle after a cycle without a push. The fix needs the head
-       read to win its bank, for example by parking the displaced write in a
-       one-entry buffer per bank that the read path also checks, or a RAM with
-       its own read port. A second, smaller loss sits after ``lrc_order``.
+       on 30 of the 33 testbench cycles from 1043 to 1075 in ``_s95``. A read
+       is issued only in the cycle after a cycle without a push. The fix
+       needs the head read to win its bank, for example by parking the
+       displaced write in a one-entry buffer per bank that the read path also
+       checks, or a RAM with its own read port. A second, smaller loss sits
+       after ``lrc_order``.
        The first releases of a run are taken by ``lrc_tag_tracker`` in
        consecutive cycles (1039 to 1043) but leave R at 1043, 1048, 1050, 1051
        and 1052, and its cause is not traced yet. The figures come from
