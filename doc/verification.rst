@@ -1468,11 +1468,14 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        is issued only in the cycle after a cycle without a push. The fix
        needs the head read to win its bank, for example by parking the
        displaced write in a one-entry buffer per bank that the read path also
-       checks, or a RAM with its own read port. A second, smaller loss sits
-       after ``lrc_order``.
-       The first releases of a run are taken by ``lrc_tag_tracker`` in
-       consecutive cycles (1039 to 1043) but leave R at 1043, 1048, 1050, 1051
-       and 1052, and its cause is not traced yet. The figures come from
+       checks, or a RAM with its own read port. A second, smaller loss is in
+       ``lrc_tag_read``. After an idle spell only the first release takes the
+       direct path (``direct_take`` at 1039). The releases of 1040 to 1043
+       wait for the offer walk of ``lrc_tag_order``, whose first accepted
+       offer comes at 1044, so R is idle at 1044 to 1047 and at 1049. This
+       cost recurs at every restart, so it mostly follows from the starved
+       queue. Once releases are steady the tracker gives one beat per cycle
+       (from 1087 on). The figures come from
        ``.venv/bin/python -m pytest -q dv/top/test_top_release.py`` on this
        version, not from a ``make test`` run.
    * - KI-90
