@@ -227,7 +227,7 @@ coverage notes describe.
      - A 4 KB read answered in 64 completions of 64 bytes sent back to back,
        with the ring on a line boundary or 15 DWs into a line. After the first
        beat R carries one beat per cycle, and the last completion reaches
-       RVALID within 12 cycles. Both are expected failures (KI-60)
+       RVALID within 12 cycles
      - none
      - DR-47, DR-48, throughput and latency targets
    * - ``latency_cpl_to_r_split``
@@ -773,7 +773,7 @@ writes them to ``build/measurements.txt``. Every environment self-test passes.
      - 12 cycles
      - at most 12
    * - ``cpl_to_r_latency``, ``cpl_to_r_latency_split``
-     - 11 cycles
+     - 12 cycles
      - at most 12
    * - ``throughput_transmit``
      - 51.2 B per cycle
@@ -794,17 +794,23 @@ writes them to ``build/measurements.txt``. Every environment self-test passes.
      - 100.1 % of clean
      - at least 70 %
    * - ``r_rate_after_aligned_completion``
-     - 63.0 B per cycle
+     - 64.0 B per cycle
      - at least 48
    * - ``r_rate_after_unaligned_completion``
-     - 63.0 B per cycle
+     - 64.0 B per cycle
      - at least 48
    * - ``r_rate_interleaved_completions``
-     - 63.7 B per cycle
+     - 64.0 B per cycle
      - at least 48
    * - ``r_back_to_back_releases_aligned_bubbles``, ``_unaligned_bubbles``
-     - 1 and 1 (KI-60)
+     - 0 and 0
      - 0
+   * - ``release_back_to_back_s95_open_rate``, ``_s96_open_rate``
+     - 0.65 and 0.65 beats per cycle (KI-89)
+     - 1
+   * - ``release_back_to_back_s95_random_rate``, ``_s96_random_rate``
+     - 0.74 and 0.83 beats per RREADY cycle (KI-89)
+     - 1
    * - ``timeout_storm_s61_past_timeout`` to ``s64``
      - -1, -1, -1 and -1 cycles
      - at most 64
@@ -1025,10 +1031,9 @@ Known issues
 Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
 expected failure with the same reason. The expected failures at the time of
-writing are ``test_copy_for_reused_tag`` (KI-11) in ``dv/unit/outbound``,
-``r_back_to_back_releases_aligned`` and ``_unaligned`` in
-``dv/top/test_top_perf.py`` (KI-60), and ``release_back_to_back_s95`` and
-``_s96`` in ``dv/top/test_top_release.py`` (KI-89).
+writing are ``test_copy_for_reused_tag`` (KI-11) in ``dv/unit/outbound``, and
+``release_back_to_back_s95`` and ``_s96`` in ``dv/top/test_top_release.py``
+(KI-89).
 
 The kind of each line is one of these:
 
