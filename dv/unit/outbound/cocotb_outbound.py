@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, with_timeout
 
 from unit.outbound.outbound_env import (CFG, DECERR, IO, MEM, OKAY, PRIMARY, SECONDARY, SLVERR, SUBORDINATE, Tb,
-                          beat_addresses)
+                          beat_addresses, window_of)
 
 MEM32 = 0x4000_0000
 MEM64 = 0x5000_0000
@@ -192,4 +192,31 @@ async def test_unexpected(dut):
     tb.check(tb.unexpected_seen == 4, f"{tb.unexpected_seen} unexpected lookups")
     # lrc_rx_tl drops and reports these, none is released here
     tb.check(getattr(tb, "unexpected_logged", 0) == 0, "unexpected lookup reported by the tracker")
+    tb.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def test_np_write_waits_for_release(dut):
+    """An I/O write gets its B after its completion is released, not while the completion waits in the lookahead."""
+    tb = Tb(dut, seed=61, cpl_latency=(20, 20), bad_rate=0, duplicate_rate=0)
+    await tb.start()
+
+    # completion queued and reported ahead, release stalled
+    tb.release_hold = tb.cycle + 400
+    tb.write(IO_BASE + 0x20, [(0xa5a5_0001 << (32 * 8), 0xF << 32)], 6, 2)
+    await tb.cycles(300)
+    tb.check(len(tb.np_log) == 1, f"{len(tb.np_log)} NP requests sent")
+    tag = tb.np_log[0]["tag"] if tb.np_log else None
+    tb.check(any(c["tag"] == tag and "ahead_cycle" in c for c in tb.release_queue),
+             "completion not reported ahead of its release")
+    tb.check(not tb.b_log, "B before the completion was released")
+
+    # B after the release
+    await tb.drain_all()
+    releases = [cycle for cycle, c in tb.released if c["tag"] == tag]
+    tb.check(len(releases) == 1, f"{len(releases)} releases of tag {tag}")
+    tb.check(len(tb.b_log) == 1, f"{len(tb.b_log)} B responses")
+    if releases and tb.b_log:
+        tb.check(tb.b_log[0]["cycle"] > releases[0], f"B at cycle {tb.b_log[0]['cycle']}, release at {releases[0]}")
+    tb.check(tb.device.io.get(window_of(IO_BASE + 0x20)[1]) == 0xa5a5_0001, "I/O write not applied")
     tb.finish()
