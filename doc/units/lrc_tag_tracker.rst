@@ -1031,6 +1031,8 @@ Python model of the rules above.
      - the same with the eight reads held in the NP queue, so their tags are cancelled instead
    * - ``test_expiry_during_burst``
      - dead reads of up to 64 beats on four IDs among live ones on four others, RREADY low half the time, so reads expire while the planner is inside them. One report per read that times out, healthy reads still waiting for tags at their expiry among them, none after it was due, every answer as the timeout rule gives it, the quarantine empty at the end
+   * - ``test_np_write_waits_for_release``
+     - an I/O write whose completion is reported ahead but held back from its release for 400 cycles. No B before the release, exactly one release of the tag and one B after it
    * - ``test_expiry_tags_reused``
      - 4 KB reads whose upper half is answered after the timeout, among live reads of 1 to 64 beats, RREADY low half the time, so the tags run out and freed tags are taken again at once while reads expire with the planner inside them. Live reads get their data, one report per expiring read, the quarantine empty at the end, and the assertion that the walk only times out tags of the slot it walks holds
    * - ``test_completion_to_r_one_line``

@@ -82,18 +82,20 @@ the flow's block abstraction (`doc/layout.rst`).
 ## Results
 
 Every figure below was measured by `make test` in one run of `.ci/run` on a
-clean clone (8 cores), from the `MEASURE` lines that the named top-level tests
-write to `build/measurements.txt`.
+clean clone (six of the machine's eight cores, with other builds on the
+rest), from the `MEASURE` lines that the named top-level tests write to
+`build/measurements.txt`.
 
 | Figure | Result | Target | Test |
 | --- | --- | --- | --- |
 | ARVALID to first beat of the MRd on the link, worst of an idle port, a read after an answered one and a read behind one with data owed | 12 cycles | at most 12 | `latency_ar_to_tlp` (`test_top_mmio.py`) |
-| Last beat of a completion to first RVALID, worst over reads of 4 to 256 bytes, every ring offset, both ID orders, whole or split completions | 11 cycles | at most 12 | `latency_cpl_to_r`, `latency_cpl_to_r_split` (`test_top_dma.py`) |
+| Last beat of a completion to first RVALID, worst over reads of 4 to 256 bytes, every ring offset, both ID orders, whole or split completions | 12 cycles | at most 12 | `latency_cpl_to_r`, `latency_cpl_to_r_split` (`test_top_dma.py`) |
 | Transmit, 256-byte posted writes | 51.2 B per cycle | at least 48 | `throughput_transmit` (`test_top_perf.py`) |
 | Receive, 256-byte posted writes | 54.1 B per cycle | at least 48 | `throughput_receive` |
-| 4 KB CPU read on R after an aligned and after a 60-byte read | 63.0 and 63.0 B per cycle | at least 48 | `r_rate_after_aligned_completion`, `r_rate_after_unaligned_completion` |
-| Three 4 KB CPU reads with interleaved 64-byte completions | 63.7 B per cycle | at least 48 | `r_rate_interleaved_completions` |
-| Idle R cycles in a 4 KB read answered by back-to-back 64-byte completions | 1 (KI-60) | 0 | `r_back_to_back_releases_aligned`, `_unaligned` |
+| 4 KB CPU read on R after an aligned and after a 60-byte read | 64.0 and 64.0 B per cycle | at least 48 | `r_rate_after_aligned_completion`, `r_rate_after_unaligned_completion` |
+| Three 4 KB CPU reads with interleaved 64-byte completions | 64.0 B per cycle | at least 48 | `r_rate_interleaved_completions` |
+| Idle R cycles in a 4 KB read answered by back-to-back 64-byte completions | 0 | 0 | `r_back_to_back_releases_aligned`, `_unaligned` |
+| One-DW reads on 64 IDs whose completions arrive two per link beat, R beats per cycle with RREADY high | 0.65 (KI-89) | 1 | `release_back_to_back_s95`, `_s96` (`test_top_release.py`) |
 | Device reads at MPS 128 and 256 | 42.7 and 51.2 B per cycle | reported | `throughput_dma_read` |
 | Transmit with 1 TLP in 500 corrupted | 81.8 % of clean | at least 70 % | `error_recovery` |
 | Receive with 1 TLP in 500 corrupted | 100.1 % of clean | at least 70 % | `error_recovery` |
@@ -102,13 +104,21 @@ write to `build/measurements.txt`.
 | Worst read answer past the programmed timeout in four mixed timeout storms | -1 cycle | at most 64 | `timeout_storm_s61` to `s64` (`test_top_timeout.py`) |
 | Worst read answer past the timeout behind a younger 4 KB burst, with and without containment, and behind interleaved 4 KB reads | -2 cycles | at most 64 | `younger_burst_*`, `timeout_storm_interleaved_*` |
 | Link up to DL_Active, root port and a device that waits for InitFC2 | 20 and 21 cycles | reported | `fc_init2_link_up_to_dl_active` (`test_top_link.py`) |
-| `make test` | 15.4 minutes | | `.ci/run`, 8 cores |
-| `.ci/run` (`make ci`) | 39.0 minutes, with a layout running beside it | about 30 | `.ci/run`, 8 cores |
+| `make test` (286 tests and 3 expected failures) | 24.2 minutes on six cores, 31.7 minutes on two | | `.ci/run` |
+| `.ci/run` (`make ci`) on two cores | TWOCORE_TOTAL | at most 90 | `.ci/run` under `taskset -c 0,1` |
 
-`make coverage` measures 99.5 % of lines and 98.4 % of branches of the RTL
-and hits every cover point of the test plan. `make formal` and
-`make mutants` pass in the same run (32 of 34 mutants killed, two of them waived). `make test` with two jobs
-has not been timed (KI-53). `make model` results are in `doc/models.rst`,
+`make coverage` measures 99.5 % of lines and 98.3 % of branches of the RTL
+and hits every cover point of the test plan, and `make formal` passes, in the
+same run. In that run `make mutants` killed 31 of 34 mutants, waived two (3 and 8),
+and failed on mutant 31, which the release tag register of the lookahead had
+hidden from the outbound tests. A directed test added after it
+(`test_np_write_waits_for_release`) kills mutant 31 in
+`scripts/mutants.py run 31`. The two-core runs use the cores that `taskset`
+leaves them, while other builds ran on the other six. The first two-core
+run, on an earlier version without the compile cache, took 82.3 minutes
+(`make test` 42.3). Models compile through ccache, which `.ci/run` installs
+when it is missing (KI-86), and `doc/verification.rst` gives the run time per
+step. `make model` results are in `doc/models.rst`,
 proofs in `doc/formal.rst` and coverage figures in `doc/coverage.rst`.
 
 ## Timing and layout
