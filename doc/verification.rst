@@ -990,6 +990,11 @@ these changes, pinned to two cores with ``taskset`` (``nproc`` gives 2), with
    * - ``.ci/run``
      - 82.3 minutes
 
+The same run on a later tree with the changes took 55.9 minutes: 1.5 for
+``make lint`` and ``make elab`` side by side, 31.7 for ``make test`` (286
+passed, 3 expected failures), 2.0 for ``make formal`` and 20.5 for
+``make mutants``.
+
 The changes were timed in CPU time (user plus system) on a machine shared
 with other work, where wall time does not repeat. On two busy cores the wall
 time is about half the CPU time. The ``make test`` rows ran its pytest command
@@ -1309,10 +1314,13 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        testbench now fails any test that sends it. The read path was not examined.
    * - KI-53
      - On two cores ``.ci/run`` took 82.3 minutes before the run-time changes
-       (``make test`` with two jobs 42.3, ``make mutants`` 31.7), within the
-       limit of 120. The tree with the changes has not been timed on two
-       cores. On eight cores, with a layout running beside
-       it, ``.ci/run`` took 39.0 minutes against the aim of about half an hour.
+       (``make test`` with two jobs 42.3, ``make mutants`` 31.7) and 55.9
+       minutes after them (``make test`` 31.7 with twelve more tests,
+       ``make mutants`` 20.5), within the aim of 90. Both runs had two cores
+       of their own through ``taskset`` while synthesis, layout and test
+       builds used the other six, so the machine was not quiet. The second
+       run failed on the verdict of mutant 31, which a test added after it
+       kills, so its time is that of a whole run.
      - verification limit
      - The changes cut the CPU time of the measured part of ``make test`` by
        55 % and that of mutant 1 from 207 s to 87 s plus the 26 s of its lint

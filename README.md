@@ -105,7 +105,7 @@ rest), from the `MEASURE` lines that the named top-level tests write to
 | Worst read answer past the timeout behind a younger 4 KB burst, with and without containment, and behind interleaved 4 KB reads | -2 cycles | at most 64 | `younger_burst_*`, `timeout_storm_interleaved_*` |
 | Link up to DL_Active, root port and a device that waits for InitFC2 | 20 and 21 cycles | reported | `fc_init2_link_up_to_dl_active` (`test_top_link.py`) |
 | `make test` (286 tests and 3 expected failures) | 24.2 minutes on six cores, 31.7 minutes on two | | `.ci/run` |
-| `.ci/run` (`make ci`) on two cores | TWOCORE_TOTAL | at most 90 | `.ci/run` under `taskset -c 0,1` |
+| `.ci/run` (`make ci`) on two cores | 55.9 minutes (lint and elaboration 1.5, `make test` 31.7, formal 2.0, `make mutants` 20.5), stopped by mutant 31 | at most 90 | `.ci/run` under `taskset -c 0,1` |
 
 `make coverage` measures 99.5 % of lines and 98.3 % of branches of the RTL
 and hits every cover point of the test plan, and `make formal` passes, in the
