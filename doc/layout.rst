@@ -144,9 +144,9 @@ utilization of 40 %.
      - see Results
    * - ``lrc_crc32_lane`` (block)
      - 578
-     - from utilization
+     - 73.1 × 73.1
      - 40 %
-     - about 2,800
+     - 2,984
    * - ``lrc_dl_rx_frame`` (block)
      - 1,902
      - from utilization
@@ -309,17 +309,18 @@ Running
      - No layout. Prints the table from the last run of each unit.
 
 Work folders are ``build/pnr/<unit>``, with ``pnr.log`` and ``result.txt``.
+A run that stops or reaches its time limit is ``FAILED``, and so is a run
+with a missing report or a figure that does not parse, a run whose port
+delays were not tied to the clock tree, and a run whose DRC count differs
+between the route metrics and the DRC report. A name in ``LRC_PNR_ONLY``
+that is not a unit stops ``make pnr``.
+
 A two-level unit is followed in the table by a row for each block, read from
 ``build/pnr/<unit>/blocks/<block>``. A block that was started and not
 finished takes the unit's status, and one that was not started is
 ``FAILED (not run)``. The unit's row counts each block instance as one cell
 with the area of the block's die, and its run time and memory include the
 block runs.
-A run that stops or reaches its time limit is ``FAILED``, and so is a run
-with a missing report or a figure that does not parse, a run whose port
-delays were not tied to the clock tree, and a run whose DRC count differs
-between the route metrics and the DRC report. A name in ``LRC_PNR_ONLY``
-that is not a unit stops ``make pnr``.
 
 Results
 -------
@@ -333,6 +334,9 @@ steps on a shared machine with four cores per run. Each row was printed by
 the unit's own ``LRC_PNR_ONLY=<unit> make pnr``, and ``make pnr`` prints a unit
 from the work folder of its last run, so a fresh work tree prints the other
 units as ``FAILED (not run)``. Units that were not laid out are left out here.
+The block row of ``lrc_dl_rx`` was read from the block's reports in the same
+way while the unit level of that run was still going, because ``make pnr``
+prints block rows only once the unit's run has ended.
 
 .. list-table::
    :header-rows: 1
@@ -393,6 +397,20 @@ units as ``FAILED (not run)``. Units that were not laid out are left out here.
      - 65
      - 6.3
      - met
+   * - ``lrc_crc32_lane`` (block of ``lrc_dl_rx``)
+     - 14,291
+     - 2,051.2
+     - 40.6
+     - 0.0
+     - 0.0
+     - 35.4
+     - 630.0
+     - 49.4
+     - 0
+     - 0
+     - 69
+     - 5.7
+     - met
 
 "Ports only" means that every failing path starts or ends at a unit port
 and that the register-to-register paths meet both checks, as in the
@@ -442,6 +460,17 @@ path (55.8 ps to spare) covers. The run took 65 minutes, against 27 for
 the earlier one, because detailed routing shared the machine with
 simulations.
 
+The ``lrc_crc32_lane`` block of ``lrc_dl_rx`` routes with no DRC violation
+and meets both checks on its own ports. Its worst setup path at WC runs from
+the ``in_seq`` input to the first fold stage (``stage1_group``) with 20.8 ps
+to spare, against the default input budget of half a cycle plus the WC skew
+(15.4 ps). In the unit ``in_seq`` comes from a register in
+``lrc_dl_rx_frame``, and the unit level times that path again through the
+block's timing model. The worst hold path at BC, from ``in_last`` to its
+register, has 35.4 ps. Timing repair found no violation after the clock
+tree or after global routing. The block came out at 14,291 cells on a die of
+73.1 × 73.1 µm, and its abstract serves all three lanes of the unit.
+
 Runs
 ----
 
@@ -490,8 +519,10 @@ All runs below used the RTL of this version unless said otherwise.
   had about 55,000 cells (split above), and its netlist would have carried
   the parameter list of the frame's black box, which OpenROAD does not read.
 - ``lrc_dl_rx``, two-level with ``lrc_crc32_lane`` and ``lrc_dl_rx_frame`` as
-  blocks (``LRC_PNR_ONLY=lrc_dl_rx make pnr``): running when these notes were
-  written.
+  blocks (``LRC_PNR_ONLY=lrc_dl_rx make pnr``): the ``lrc_crc32_lane`` block
+  finished (in the table, 69 minutes, mostly detailed routing on a loaded
+  machine). The ``lrc_dl_rx_frame`` block and the unit level were running
+  when these notes were written.
 
 In the ``lrc_regs`` runs on earlier sources, setup failed on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``,
