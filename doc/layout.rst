@@ -281,6 +281,33 @@ runs. Both blocks take a core at 40 % utilization, which leaves them about
 2,800 and 2,600 pin positions for 578 and 1,902 port bits. No block's pins
 are placed to face the unit's logic.
 
+Split of ``lrc_tx_tl``
+~~~~~~~~~~~~~~~~~~~~~~
+
+The same hierarchical synthesis of ``lrc_tx_tl`` gives 72,672 cells. Its
+issue block is too large for one run, and its largest part cannot be a block
+(KI-83):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Laid out in
+   * - ``lrc_tx_tl_issue``
+     - 36,334, of which 18,023 in its output FIFO (``lrc_fifo``, type
+       parameter)
+     - block
+   * - ``lrc_tx_posted_data``
+     - 23,598
+     - block
+   * - three ``lrc_tx_queue`` instances (type parameter)
+     - 4,637
+     - unit
+   * - own logic of ``lrc_tx_tl``
+     - 8,103
+     - unit
+
 Running
 -------
 

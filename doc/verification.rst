@@ -1263,6 +1263,17 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - not built
      - The three LCRC lanes are instances of one module. Grouping them into
        one submodule would let the scheme take them as a block.
+   * - KI-83
+     - ``lrc_tx_tl`` cannot be laid out in runs of at most about 30,000 cells.
+       In the flow's synthesis with every submodule kept, its block
+       ``lrc_tx_tl_issue`` has 36,334 cells, 18,023 of them in the output
+       FIFO (``lrc_fifo``), which takes a type parameter and so cannot be a
+       block of its own.
+     - not built
+     - A wrapper of the output FIFO without a type parameter would let the
+       FIFO be a block. As one run the issue stage would need about 11 GB,
+       scaled from the 18 GB that 60,000 cells take, which the machine cannot
+       give next to other work. ``lrc_tx_tl`` has not been laid out.
 
 Not covered
 -----------
