@@ -151,7 +151,7 @@ utilization of 40 %.
      - 1,902
      - from utilization
      - 40 %
-     - about 2,600
+     - 2,724
 
 - Placement density is 0.50 for every unit. The pin-sized dies leave the
   small units at 10 to 15 % utilization, so their cells sit in the middle of
@@ -277,8 +277,8 @@ split that keeps them in the unit's own logic stays under 30,000 cells.
 With both blocks as black boxes the flow's synthesis of the unit gives
 9,371 cells and 1,201.1 µm² of its own logic. ``lrc_dl_rx_check`` and
 ``lrc_dl_rx_dllp`` are small enough to stay in it, which saves two block
-runs. Both blocks take a core at 40 % utilization, which leaves them about
-2,800 and 2,600 pin positions for 578 and 1,902 port bits. No block's pins
+runs. Both blocks take a core at 40 % utilization, which leaves them 2,984
+and 2,724 pin positions for 578 and 1,902 port bits. No block's pins
 are placed to face the unit's logic.
 
 Split of ``lrc_tx_tl``
