@@ -149,7 +149,7 @@ utilization of 40 %.
      - 2,984
    * - ``lrc_dl_rx_frame`` (block)
      - 1,902
-     - from utilization
+     - 66.9 × 66.9
      - 40 %
      - 2,724
 
@@ -361,7 +361,7 @@ steps on a shared machine with four cores per run. Each row was printed by
 the unit's own ``LRC_PNR_ONLY=<unit> make pnr``, and ``make pnr`` prints a unit
 from the work folder of its last run, so a fresh work tree prints the other
 units as ``FAILED (not run)``. Units that were not laid out are left out here.
-The block row of ``lrc_dl_rx`` was read from the block's reports in the same
+The block rows of ``lrc_dl_rx`` were read from the block's reports in the same
 way while the unit level of that run was still going, because ``make pnr``
 prints block rows only once the unit's run has ended.
 
@@ -438,6 +438,20 @@ prints block rows only once the unit's run has ended.
      - 69
      - 5.7
      - met
+   * - ``lrc_dl_rx_frame`` (block of ``lrc_dl_rx``)
+     - 13,911
+     - 1,856.5
+     - 44.2
+     - 0.0
+     - 0.0
+     - 13.3
+     - 627.7
+     - 19.6
+     - 0
+     - 0
+     - 45
+     - 5.1
+     - met
 
 "Ports only" means that every failing path starts or ends at a unit port
 and that the register-to-register paths meet both checks, as in the
@@ -498,6 +512,12 @@ register, has 35.4 ps. Timing repair found no violation after the clock
 tree or after global routing. The block came out at 14,291 cells on a die of
 73.1 × 73.1 µm, and its abstract serves all three lanes of the unit.
 
+The ``lrc_dl_rx_frame`` block also routes with no DRC violation and meets
+both checks on its own ports, with 310.9 ps to spare for setup at WC and
+13.3 ps for hold at BC. Hold repair after the clock tree added 688 buffers
+for 487 endpoints (WC skew 37.9 ps), and none was needed after global
+routing. It came out at 13,911 cells on a die of 66.9 × 66.9 µm.
+
 Runs
 ----
 
@@ -546,10 +566,9 @@ All runs below used the RTL of this version unless said otherwise.
   had about 55,000 cells (split above), and its netlist would have carried
   the parameter list of the frame's black box, which OpenROAD does not read.
 - ``lrc_dl_rx``, two-level with ``lrc_crc32_lane`` and ``lrc_dl_rx_frame`` as
-  blocks (``LRC_PNR_ONLY=lrc_dl_rx make pnr``): the ``lrc_crc32_lane`` block
-  finished (in the table, 69 minutes, mostly detailed routing on a loaded
-  machine). The ``lrc_dl_rx_frame`` block and the unit level were running
-  when these notes were written.
+  blocks (``LRC_PNR_ONLY=lrc_dl_rx make pnr``): both blocks finished (in the
+  table, 69 and 45 minutes, mostly detailed routing on a loaded machine).
+  The unit level was running when these notes were written.
 
 In the ``lrc_regs`` runs on earlier sources, setup failed on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``,
