@@ -142,9 +142,13 @@ The figures are in `doc/synthesis.rst`.
 `make pnr` results are in `doc/layout.rst`. The port delays follow the clock
 tree of each corner. `lrc_regs`, `lrc_cfg` and `lrc_err` are laid out clean:
 every net routed, no router DRC violation, and no negative setup slack at WC
-or hold slack at BC at 1.876 ns. The other units have not been laid out. The
-block is laid out unit by unit, and units above about 50,000 cells go through
-the flow's block abstraction, whose first run (`lrc_dl_rx`) has not finished.
+or hold slack at BC at 1.876 ns. `lrc_dl_rx` goes through the flow's block
+abstraction: its two blocks (the LCRC lane, 14,291 cells, and
+`lrc_dl_rx_frame`, 13,911) are laid out clean, and its unit level has not
+finished. `lrc_tx_tl` cannot be split into runs of about 30,000 cells yet
+(KI-83), and the other units have not been laid out. The block is laid out
+unit by unit, and units above about 50,000 cells go through the block
+abstraction.
 
 `make gate` ran on the netlists of the full-design synthesis above. Its reset
 check passed: every control output is known after reset. Its smoke test
