@@ -46,13 +46,26 @@ LRC_UNIT_BLOCKS_lrc_tx_tl       = lrc_tx_posted_data lrc_tx_tl_issue
 LRC_UNIT_BLOCKS_lrc_rx_tl       = lrc_rx_parse lrc_rx_header lrc_rx_store
 LRC_UNIT_BLOCKS_lrc_tag_tracker = lrc_tag_table lrc_tag_read lrc_tag_write
 LRC_UNIT_BLOCKS_lrc_axi_out     = lrc_axi_out_park
-LRC_UNIT_BLOCKS_lrc_dl_rx       = lrc_crc32_lane lrc_dl_rx_frame
+LRC_UNIT_BLOCKS_lrc_dl_rx       = lrc_dl_rx_frame lrc_crc32_lane
 LRC_UNIT_BLOCKS                 = $(LRC_UNIT_BLOCKS_$(LRC_UNIT))
+lrc_all_blocks = $(foreach name,$(filter LRC_UNIT_BLOCKS_%,$(.VARIABLES)),$($(name)))
+
+# A block keeps its power grid and its wires on M5 and below, so that the
+# unit's M6 straps can cross it and reach its M5 power pins. The flow's
+# default grid puts straps and pins on M6, which the unit's grid cannot
+# connect to through the block's obstructions.
+ifneq ($(filter $(LRC_UNIT),$(lrc_all_blocks)),)
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER  = M5
+endif
 
 ifneq ($(LRC_BLOCKS),)
 lrc_abstract = $(LRC_BLOCK_HOME)/$(1)/results/asap7/$(1)/base/$(1)$(2)
 export SYNTH_BLACKBOXES   = $(LRC_BLOCKS)
 export SYNTH_CANONICALIZE_TCL = $(LRC_ROOT)/syn/layout_blocks.tcl
+# The unit's core ring needs about 1.7 um between core and die
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export CORE_MARGIN        = 2.5
 export ADDITIONAL_LEFS   += $(foreach block,$(LRC_BLOCKS),$(call lrc_abstract,$(block),.lef))
 export WC_LIB_FILES      += $(foreach block,$(LRC_BLOCKS),$(call lrc_abstract,$(block),_WC.lib))
 export BC_LIB_FILES      += $(foreach block,$(LRC_BLOCKS),$(call lrc_abstract,$(block),_BC.lib))
