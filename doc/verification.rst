@@ -1483,6 +1483,24 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        FIFO be a block. As one run the issue stage would need about 11 GB,
        scaled from the 18 GB that 60,000 cells take, which the machine cannot
        give next to other work. ``lrc_tx_tl`` has not been laid out.
+   * - KI-84
+     - ``lrc_dl_rx`` is not laid out. Its two blocks (the LCRC lane and
+       ``lrc_dl_rx_frame``) route clean and meet setup and hold, but the unit
+       level stopped in the power grid step twice (PDN-0006 with the blocks
+       routed to M7, PDN-0351 with the flow's block grids) and then in the
+       clock tree step (DPL-0036, WC skew 139.2 ps, 32 hold buffers not
+       placed) with a 2.5 µm core margin.
+     - not built
+     - The unit's clock tree likely does not take the clock delay inside the
+       block timing models into account, which was not confirmed.
+   * - KI-85
+     - ``lrc_dl_tx`` cannot be split into layout runs of at most about 30,000
+       cells. With every submodule kept it has 167,078 cells, of which
+       ``lrc_dl_tx_pack`` has 101,956 (60,493 of its own logic) and
+       ``lrc_dl_tx_buffer`` 45,386 (38,044 of its own).
+     - not built
+     - Its own logic must be split into smaller submodules before the block
+       abstraction can take it.
    * - KI-86
      - ``.ci/run`` installs ccache with ``apt-get`` when it is missing, so a CI
        machine without ccache needs package access and root or sudo without a

@@ -144,9 +144,9 @@ tree of each corner. `lrc_regs`, `lrc_cfg` and `lrc_err` are laid out clean:
 every net routed, no router DRC violation, and no negative setup slack at WC
 or hold slack at BC at 1.876 ns. `lrc_dl_rx` goes through the flow's block
 abstraction: its two blocks (the LCRC lane, 14,291 cells, and
-`lrc_dl_rx_frame`, 13,911) are laid out clean, and its unit level has not
-finished. `lrc_tx_tl` cannot be split into runs of about 30,000 cells yet
-(KI-83), and the other units have not been laid out. The block is laid out
+`lrc_dl_rx_frame`, 13,911) are laid out clean, and its unit level failed in
+three runs, twice in the power grid and once in the clock tree step (KI-84). `lrc_tx_tl` and `lrc_dl_tx` cannot be split into runs of about 30,000
+cells yet (KI-83, KI-85), and the other units have not been laid out. The block is laid out
 unit by unit, and units above about 50,000 cells go through the block
 abstraction.
 
