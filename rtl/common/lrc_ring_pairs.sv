@@ -67,11 +67,40 @@ module lrc_ring_pairs
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     code_t                      array_code;
-    code_t                      bypass_code;
-    logic                       bypass;  // the row read was written in the same cycle
-    logic                       written;  // the bank was written in the read cycle
-    logic  [BANK_ADDR_BITS-1:0] written_row;
+    logic                       late_write;  // the ring write of the last cycle
+    logic  [BANK_ADDR_BITS-1:0] late_row;
+    code_t                      late_code;
+    logic                       done_write;  // the write made in the last cycle
+    logic  [BANK_ADDR_BITS-1:0] done_row;
+    code_t                      done_code;
     logic  [BANK_ADDR_BITS-1:0] read_row_q;
+
+    // DELAYED WRITE
+    // The write decision of the ring comes late in the cycle and would drive
+    // every macro of the bank, so the write is registered and made in the next
+    // cycle. The register file returns the old row for a row read and written
+    // in one cycle, and a line whose write waited for the previous lap to be
+    // released is readable in the cycle of that write. The data cycle of a read
+    // therefore takes the row from the write registers when one of the last two
+    // writes hit it, the newer first, and a read returns the lines as the ring
+    // wrote them by the end of its own cycle.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        late_write <= 1'b0;
+        done_write <= 1'b0;
+      end else begin
+        late_write <= write[bank];
+        done_write <= late_write;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      late_row   <= write_addr[bank];
+      late_code  <= write_code[bank];
+      done_row   <= late_row;
+      done_code  <= late_code;
+      read_row_q <= read_row[bank];
+    end
 
     lrc_regfile #(
         .WIDTH(CODE_BITS),
@@ -79,36 +108,24 @@ module lrc_ring_pairs
     ) u_regfile (
         .clk       (clk),
         .rst_n     (rst_n),
-        .write     (write[bank]),
-        .write_addr(write_addr[bank]),
-        .write_data(write_code[bank]),
+        .write     (late_write),
+        .write_addr(late_row),
+        .write_data(late_code),
         .read      (read.valid),
         .read_addr (read_row[bank]),
         .read_data (array_code)
     );
 
-    // The register file returns the old row when a row is read and written
-    // in one cycle. A line whose write waited for the previous lap to be
-    // released is readable from that cycle, so the new row is forwarded.
-    // The write and both rows are registered and compared in the cycle
-    // after, because the write decision of the ring arrives late and the
-    // compare would follow it.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        written <= 1'b0;
-      end else begin
-        written <= write[bank];
+    // FORWARDING
+    always_comb begin
+      bank_code[bank] = array_code;
+      if (done_write && done_row == read_row_q) begin
+        bank_code[bank] = done_code;
+      end
+      if (late_write && late_row == read_row_q) begin
+        bank_code[bank] = late_code;
       end
     end
-
-    always_ff @(posedge clk) begin
-      written_row <= write_addr[bank];
-      read_row_q  <= read_row[bank];
-      bypass_code <= write_code[bank];
-    end
-
-    assign bypass = written && written_row == read_row_q;
-    assign bank_code[bank] = bypass ? bypass_code : array_code;
   end
 
   // ===========================================================================
