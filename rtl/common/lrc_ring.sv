@@ -322,6 +322,19 @@ module lrc_ring
   end
 
   // ===========================================================================
+  // ASSERTION ARMING
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic reset_seen;
+
+  lrc_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .seen (reset_seen)
+  );
+`endif
+
+  // ===========================================================================
   // READS AND BANKS
   // ===========================================================================
   if (PAIRS) begin : g_pairs
@@ -391,7 +404,7 @@ module lrc_ring
     end
 
 `ifndef SYNTHESIS
-    assert property (@(posedge clk) disable iff (!rst_n) $countones(bank_rvalid) <= 1);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(bank_rvalid) <= 1);
 `endif
   end
 
@@ -399,14 +412,6 @@ module lrc_ring
   // ASSERTIONS
   // ===========================================================================
 `ifndef SYNTHESIS
-  logic reset_seen;
-
-  lrc_reset_seen u_reset_seen (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .seen (reset_seen)
-  );
-
   if (BYTES < 4 * BYTES_PER_BEAT || (1 << LINE_BITS) != LINES || LINES > 512) begin : g_size_check
     $error("lrc_ring: BYTES must be a power of two from 256 to 32768");
   end
