@@ -566,8 +566,9 @@ package lrc_pkg;
     window_t [NUM_WINDOWS-1:0] window;
     logic [63:0] msi_base;
     logic [63:0] msi_limit;
-    logic [31:0] cpl_timeout_cycles;    // never zero
+    logic [31:0] cpl_timeout_cycles;    // never zero, bit 31 never set
     logic [7:0]  crs_retry_count;       // zero: no re-issue
+    logic        crs_visible;           // CRS Software Visibility Enable
     // timers, zero selects the default
     logic [15:0] replay_timer_limit;
     logic [15:0] acknak_latency_limit;

@@ -111,7 +111,9 @@ module lrc_cfg
   localparam logic [31:0] CTO_100MS = 32'd53_300_000;
   localparam logic [31:0] CTO_500MS = 32'd266_500_000;
   localparam logic [31:0] CTO_2S = 32'd1_066_000_000;
-  localparam logic [31:0] CTO_DISABLED = 32'hFFFF_FFFF;
+  // Deadlines are compared by the sign of a 32-bit difference, so Timeout
+  // Disable selects the longest timeout that compare can tell from the past.
+  localparam logic [31:0] CTO_DISABLED = 32'h7FFF_FFFF;
 
   // ACCESS ARBITRATION
   logic        active;
@@ -544,6 +546,7 @@ module lrc_cfg
       cfg_settings.bridge_io_base          <= {io_base_upper, io_base, 12'h000};
       cfg_settings.bridge_io_limit         <= {io_limit_upper, io_limit, 12'hFFF};
       cfg_settings.cpl_timeout_cycles      <= timeout_cycles;
+      cfg_settings.crs_visible             <= root_control[4];
     end
   end
 
@@ -553,6 +556,7 @@ module lrc_cfg
     err_control.nonfatal_report = device_control[1];
     err_control.fatal_report    = device_control[2];
     err_control.ur_report       = device_control[3];
+    err_control.command_serr    = serr_enable;
     err_control.serr_cor        = root_control[0];
     err_control.serr_nonfatal   = root_control[1];
     err_control.serr_fatal      = root_control[2];

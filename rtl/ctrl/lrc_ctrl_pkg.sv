@@ -7,6 +7,7 @@ package lrc_ctrl_pkg;
     logic nonfatal_report;
     logic fatal_report;
     logic ur_report;
+    logic command_serr;  // Command SERR# Enable
     logic serr_cor;
     logic serr_nonfatal;
     logic serr_fatal;

@@ -200,8 +200,10 @@ module lrc_err
   assign reportable = err_control.ur_report ? unmasked :
       (unmasked & ~(err_set_t'(1) << ERR_UNSUPPORTED));
   assign own_cor = err_control.cor_report && |(reportable & CORRECTABLE);
-  assign own_nonfatal = err_control.nonfatal_report && |(reportable & ~CORRECTABLE & ~severity);
-  assign own_fatal = err_control.fatal_report && |(reportable & ~CORRECTABLE & severity);
+  assign own_nonfatal = (err_control.nonfatal_report || err_control.command_serr) &&
+      |(reportable & ~CORRECTABLE & ~severity);
+  assign own_fatal = (err_control.fatal_report || err_control.command_serr) &&
+      |(reportable & ~CORRECTABLE & severity);
   assign fatal_trigger = |(unmasked & ~CORRECTABLE & severity);
 
   // Device Status counts every detected error, masked or not

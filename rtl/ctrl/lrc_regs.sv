@@ -38,6 +38,7 @@ module lrc_regs
   localparam logic [31:0] ID_VALUE = 32'h4C52_0100;
   localparam logic [7:0] CRS_RETRY_RESET = 8'd8;
   localparam logic [31:0] CPL_TIMEOUT_MIN = 32'd1024;  // cycles, nonzero values below it are raised
+  localparam logic [31:0] CPL_TIMEOUT_MAX = 32'h7FFF_FFFF;  // larger values are lowered
 
   // bridge register offsets
   localparam logic [15:0] CFG_LIMIT = 16'h1000;
@@ -174,9 +175,13 @@ module lrc_regs
   logic [63:12] msi_limit;
   logic [ 31:0] cpl_timeout_write;
 
-  // A 256-beat write could not meet its answer bound below the floor
-  assign cpl_timeout_write = (write_data != '0 && write_data < CPL_TIMEOUT_MIN) ? CPL_TIMEOUT_MIN
-      : write_data;
+  // A 256-beat write could not meet its answer bound below the floor, and
+  // deadlines are compared by the sign of a 32-bit difference above the ceiling
+  always_comb begin
+    cpl_timeout_write = write_data;
+    if (write_data != '0 && write_data < CPL_TIMEOUT_MIN) cpl_timeout_write = CPL_TIMEOUT_MIN;
+    if (write_data > CPL_TIMEOUT_MAX) cpl_timeout_write = CPL_TIMEOUT_MAX;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,6 +453,9 @@ module lrc_regs
   a_cpl_timeout_floor :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cpl_timeout == '0 || cpl_timeout >= CPL_TIMEOUT_MIN);
+  a_cpl_timeout_ceiling :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      settings.cpl_timeout_cycles <= CPL_TIMEOUT_MAX);
 `endif
 
 endmodule
