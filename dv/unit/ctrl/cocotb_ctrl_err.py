@@ -28,6 +28,7 @@ class ErrorModel:
         self.source_uncor = 0
         self.device_status = 0
         self.device_control = 0
+        self.serr_enable = False
         self.own_id = OWN_BUS << 8
 
     def enabled(self, bit):
@@ -66,10 +67,11 @@ class ErrorModel:
         reportable = reported & ~self.mask
         if not self.enabled(r.CFG_DEVCTL_UR_REPORT):
             reportable &= ~(1 << r.ERR_UNSUPPORTED)
+        # SERR# Enable reports non-fatal and fatal errors beside Device Control
         cor = self.enabled(r.CFG_DEVCTL_COR_REPORT) and bool(reportable & self.correctable)
-        nonfatal = self.enabled(r.CFG_DEVCTL_NONFATAL_REPORT) and \
+        nonfatal = (self.enabled(r.CFG_DEVCTL_NONFATAL_REPORT) or self.serr_enable) and \
             bool(reportable & ~self.correctable & ~self.severity)
-        fatal = self.enabled(r.CFG_DEVCTL_FATAL_REPORT) and \
+        fatal = (self.enabled(r.CFG_DEVCTL_FATAL_REPORT) or self.serr_enable) and \
             bool(reportable & ~self.correctable & self.severity)
         if cor:
             self.root_event(SEV_COR, self.own_id)
@@ -212,10 +214,13 @@ async def test_error_logging_random(dut):
             bits = rng.getrandbits(7)
             await tb.write(r.VSEC_ROOT_ERR_STATUS, bits)
             model.root_status &= ~bits
-        elif choice < 0.92:
+        elif choice < 0.90:
             value = rng.getrandbits(4)
             await tb.write(r.CFG_DEVICE_CONTROL, value | 0x2810)
             model.device_control = value
+        elif choice < 0.94:
+            model.serr_enable = rng.random() < 0.5
+            await tb.write(r.CFG_COMMAND, r.CFG_COMMAND_SERR_EN if model.serr_enable else 0)
         else:
             bits = rng.getrandbits(4) << 16
             await tb.write(r.CFG_DEVICE_CONTROL, bits | 0x2810 | model.device_control, 0xF)

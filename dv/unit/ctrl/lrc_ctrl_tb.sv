@@ -82,6 +82,7 @@ module lrc_ctrl_tb
     output logic         settings_ecrc_check_enable,
     output logic [ 31:0] settings_cpl_timeout_cycles,
     output logic [  7:0] settings_crs_retry_count,
+    output logic         settings_crs_visible,
     output logic [ 15:0] settings_replay_timer_limit,
     output logic [ 15:0] settings_acknak_latency_limit,
     output logic [ 15:0] settings_updatefc_period,
@@ -258,6 +259,7 @@ module lrc_ctrl_tb
     settings_ecrc_check_enable    = settings.ecrc_check_enable;
     settings_cpl_timeout_cycles   = settings.cpl_timeout_cycles;
     settings_crs_retry_count      = settings.crs_retry_count;
+    settings_crs_visible = settings.crs_visible;
     settings_replay_timer_limit   = settings.replay_timer_limit;
     settings_acknak_latency_limit = settings.acknak_latency_limit;
     settings_updatefc_period      = settings.updatefc_period;
