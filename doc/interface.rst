@@ -199,6 +199,11 @@ Disable is set. ``link_hot_reset_req`` follows the Secondary Bus Reset bit.
 ``link_retrain_req`` pulses on a write of Link Control Retrain Link and after
 REPLAY_NUM rollover.
 
+Once ``link_disable_req`` rises, a TLP can start on ``link_tx`` only within
+the next 24 cycles with ``link_tx_ready`` high. A TLP whose last beat arrives on
+``link_rx`` more than 2 cycles after the rise never writes to AXI, issues a
+read or completes a CPU read with OKAY.
+
 Inbound AXI port
 ----------------
 
@@ -217,11 +222,19 @@ to an I/O or configuration window must be a single beat of at most 4 bytes
 inside one DW (ARSIZE or AWSIZE of 2 or less). A wider access gets SLVERR, with
 all-ones read data, without a TLP. Posted
 writes get their B when their TLP enters the P queue. I/O and configuration
-writes get their B from their completion. A configuration read that ends in
+writes get their B from their completion. An I/O or configuration write whose
+strobes are all zero is sent with First DW BE 0000b and answered from its
+completion. A configuration read that ends in
 UR, or in CRS after the programmed number of retries, returns all-ones with
-OKAY. A read that times out or is answered during containment returns SLVERR
+OKAY. A memory or I/O read whose completion has status UR or CA, or has EP
+set, returns SLVERR and all-ones on the beats of that completion's tag. UR and
+CA completions are not logged, and a poisoned one is logged as Poisoned TLP.
+A read that times out or is answered during containment returns SLVERR
 and all-ones data. Every request gets exactly one response, within the
 programmed completion timeout plus 64 cycles when RREADY and BREADY are high.
+The bound uses the timeout in force at the request's handshake. A request can
+also wait for an older request of its ID and is then answered within that
+request's bound.
 
 Where requests meet
 -------------------
@@ -254,6 +267,11 @@ Where requests meet
        ``MSI_BASE_*`` or ``MSI_LIMIT_*`` completes is classified by the new
        value. One whose TLP ended 16 or more cycles before keeps the class
        of the old value. A write in between can get either class.
+   * - Bus Master Enable change, then device requests
+     - A request whose TLP ends on the link more than 20 cycles after the
+       write of the Command register completes is handled by the new value,
+       and one that ended more than 20 cycles before by the old value. A
+       request in between is handled by either.
    * - Completion against its own timeout
      - Serialized in one tag pipeline. Exactly one response leaves. A
        completion that loses is discarded and logged as unexpected, and its
@@ -263,7 +281,8 @@ Where requests meet
        is dropped and its tag freed, and the read is answered SLVERR.
    * - Containment against traffic in flight
      - Responses already given stand. Every request outstanding at the
-       trigger, and every new one, gets SLVERR (all-ones data). Received TLPs
+       trigger, and every new one, gets SLVERR (all-ones data). A request
+       accepted during containment gets SLVERR, a miss included. Received TLPs
        not yet released are dropped. Manager bursts already started finish
        with WSTRB zero.
    * - Release or link-down reset against outstanding requests

@@ -109,8 +109,11 @@ Offset      Register                     Reset        Writable fields
 
 Fields with an effect on the block:
 
-- Command Memory, I/O and Bus Master enables and Interrupt Disable go to the
-  settings of every unit. Interrupt Disable also masks the INTx outputs.
+- Command Bus Master Enable goes to the settings, where ``lrc_rx_tl``
+  refuses device requests while it is clear, and it holds back the root
+  port's own MSI. Interrupt Disable masks the INTx outputs.
+- Memory Space Enable and I/O Space Enable gate nothing. The windows alone
+  route CPU requests.
 - Bridge Control Secondary Bus Reset (bit 22) drives the hot-reset request
   while it is set.
 - Link Control Retrain Link (bit 5) gives a one-cycle retrain request and

@@ -291,7 +291,9 @@ Ordering
 Inbound, ``lrc_order`` numbers every posted TLP in arrival order. Every NP and
 Cpl entry is stamped on arrival with the number of the last posted TLP it must
 follow. That is the last posted TLP overall, or, with IDO enabled, the last one
-from the same requester ID. For a completion the comparison is between its
+from the same requester ID. IDO applies to a TLP whose IDO attribute is set,
+while the Device Control 2 IDO enable of its kind (request or completion) is
+set. For a completion the comparison is between its
 Completer ID and the posted request's Requester ID. The requester IDs come
 from an eight-entry table, and a miss falls back to the overall number.
 Completions with RO get no stamp.
@@ -466,7 +468,8 @@ distance between two lives is kept by the order in which read tags are reused.
 A freed read tag joins the back of the free tag FIFO and is taken again only
 after every read tag that was free before it. With T of the 248 read tags in
 use when a tag is freed, at least 248 - T other read tags are taken before its
-next life starts. A tag is freed only when its completion has fully arrived,
+next life starts, once every read tag has entered the FIFO after reset or
+``link_reset``. A tag is freed only when its completion has fully arrived,
 or after its quarantine ends the same way, so a completion for an old life can
 only be a second copy that a device sent. Such a copy is rejected when its
 length, lower address or byte count does not fit the new request, and is taken
@@ -557,7 +560,12 @@ completion timeout storm (a programmed number of timeouts within a programmed
 window), on the AW deadline or P-head progress timer, on the quarantine limit,
 or by software. Within 16 cycles of the detecting event ``lrc_err`` sets the
 containment status and asserts ``link_disable_req``, and raises the drain in
-the same cycle. Every unit registers the drain at its input and acts on it one
+the same cycle. Detection is the last beat on ``link_rx`` of the packet that
+carries or causes the error, the APB setup phase of a TRIGGER write, or the
+fall of ``link_up``. For a trigger from a timer it is the cycle the timeout or
+deadline is due, and for an uncorrectable RAM error the cycle the damaged line
+can first be read.
+Every unit registers the drain at its input and acts on it one
 cycle later. A request accepted in that cycle is outstanding at the trigger
 and is answered by the drain like any other. Then:
 

@@ -156,7 +156,9 @@ Device reads
 ------------
 
 A read is cut at 256-byte-aligned addresses whatever MPS is, one piece per
-cycle. ``read_ready`` is low while a request is being cut. Each AR leaves
+cycle. ARADDR is the piece's address rounded down to 64 bytes, and ARLEN
+covers every 64-byte line of the piece.
+``read_ready`` is low while a request is being cut. Each AR leaves
 through a two-entry queue whose room is a register, so ARREADY only pops the
 queue and never reaches the split. A piece cut in cycle n is on AR in cycle
 n+1, and with ARREADY high a piece is cut in every cycle. Each piece takes the

@@ -219,6 +219,11 @@ NEXT_RCV_SEQ minus one after the verdicts of that cycle.
 - Any request clears the pending ACK and the timer.
 - A NAK wins over an ACK due in the same cycle.
 
+At the ports, the ACK DLLP leaves ``link_tx`` 10 cycles plus the Ack latency
+(ACKNAK_LATENCY, or 21 cycles when it is zero) after the last beat on
+``link_rx`` of the TLP that started the timer, while ``link_tx_ready`` is
+high.
+
 While NAK_SCHEDULED is set, duplicates request nothing. lrc_dl_tx keeps only
 the newest request, and an ACK of the same sequence number could otherwise
 replace a NAK that has not been sent yet.

@@ -36,9 +36,10 @@ entry.
   posted arrival before it, counting a posted arrival in slot 0 of the same
   cycle.
 - With IDO, the stamp is instead the table entry of the same ID: the Requester
-  ID of a request, the Completer ID of a completion. IDO applies to requests
-  when ``settings.ido_request_enable`` is set and to completions when
-  ``settings.ido_completion_enable`` is set.
+  ID of a request, the Completer ID of a completion. IDO applies to a TLP
+  whose IDO attribute is set, while the enable of its kind is set
+  (``settings.ido_request_enable`` for a request,
+  ``settings.ido_completion_enable`` for a completion).
 - A completion with RO gets no stamp (``stamped`` is zero).
 
 The table has ``CFG.ido_entries`` entries (8), each an ID, a number and a met

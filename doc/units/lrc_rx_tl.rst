@@ -211,7 +211,9 @@ that fails decides the action and the error kind.
      - ``ERR_UNSUPPORTED`` or ``ERR_POISONED``
 
 An ECRC failure is reported as ``ERR_ECRC`` in place of the other kind. A
-posted entry that failed gets ``no_write`` (an INTx message is then not
+malformed TLP with a bad digest is dropped as malformed and reported as
+``ERR_ECRC`` alone.
+A posted entry that failed gets ``no_write`` (an INTx message is then not
 delivered), a memory read gets a CA completion, a completion entry gets EP
 set, so lrc_tag_tracker answers its read with an error. Anything else is
 dropped.
