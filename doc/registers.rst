@@ -112,6 +112,9 @@ Fields with an effect on the block:
 - Command Bus Master Enable goes to the settings, where ``lrc_rx_tl``
   refuses device requests while it is clear, and it holds back the root
   port's own MSI. Interrupt Disable masks the INTx outputs.
+- Command SERR# Enable (bit 8) enables the reporting of the root port's own
+  non-fatal and fatal errors (to ROOT_ERR_STATUS and the error lines) alongside
+  the Device Control enables. Correctable errors follow Device Control alone.
 - Memory Space Enable and I/O Space Enable gate nothing. The windows alone
   route CPU requests.
 - Bridge Control Secondary Bus Reset (bit 22) drives the hot-reset request
@@ -124,6 +127,9 @@ Fields with an effect on the block:
   completion timeout, IDO and 10-Bit Tag Requester enables go to the settings.
 - Device Status error bits are set by ``lrc_err`` (see below). Root Control
   bits 0-2 enable the error lines.
+- Root Control CRS Software Visibility Enable (bit 4) goes to the settings
+  (``crs_visible``), where it selects how a configuration read completed with
+  CRS is answered.
 - The root port's own requester ID is the primary bus number with device and
   function zero.
 
@@ -144,8 +150,14 @@ value 0x6                 53,300,000 (100 ms)
 value 0x9                 266,500,000 (500 ms)
 value 0xA                 1,066,000,000 (2 s)
 other values              5,330,000 (10 ms)
-Timeout Disable set       0xFFFFFFFF
+Timeout Disable set       0x7FFFFFFF (4.03 s)
 ========================= ======================
+
+A CPL_TIMEOUT write above 0x7FFFFFFF stores 0x7FFFFFFF, and Timeout Disable
+selects the same value. Deadlines are compared by the sign of a 32-bit
+difference, and a longer timeout would read as already passed. The cap also
+keeps every request's answer bound finite, because Timeout Disable would
+otherwise let a dead device hold a request forever.
 
 Vendor-specific capability
 --------------------------
@@ -217,7 +229,7 @@ Offset                   Name                   Access Reset        Fields
 ======================== ====================== ====== ============ ==========================================
 0x1000                   ID                     RO     0x4C520100   block code [31:16], major [15:8], minor [7:0]
 0x1004                   CONTROL                RW     0x00000000   STRICT_POSTED (0), ECRC_CHECK (1)
-0x1008                   CPL_TIMEOUT            RW     0x00000000   cycles [31:0], zero selects Device Control 2, 1 to 1023 store 1024
+0x1008                   CPL_TIMEOUT            RW     0x00000000   cycles [31:0], zero selects Device Control 2, 1 to 1023 store 1024, above 0x7FFFFFFF stores 0x7FFFFFFF
 0x100C                   CRS_RETRY              RW     0x00000008   re-issues after CRS [7:0]
 0x1010                   REPLAY_TIMER           RW     0x00000000   cycles [15:0], zero selects the default
 0x1014                   ACKNAK_LATENCY         RW     0x00000000   cycles [15:0], zero selects the default

@@ -60,7 +60,7 @@ apb_answer             out    cfg_answer_t      answer, two cycles after the acc
 cfg_settings           out    settings_t        configuration fields of the settings, registered
 vsec_request           out    cfg_access_t      access to the vendor capability, to lrc_err
 vsec_rdata             in     [31:0]            read data from lrc_err, one cycle later
-err_control            out    err_control_t     Device Control and Root Control error enables
+err_control            out    err_control_t     Device Control, Command SERR# and Root Control error enables
 err_detected           in     err_detected_t    Device Status set pulses from lrc_err
 err_interrupt          in     logic             root error interrupt level from lrc_err
 ====================== ====== ================= ===========================================
@@ -69,7 +69,8 @@ err_interrupt          in     logic             root error interrupt level from 
 (primary bus, device 0, function 0), the Command enables, MPS, MRRS, the
 Relaxed Ordering, IDO and 10-Bit Tag enables, the bridge windows as byte
 addresses with inclusive limits, and the completion timeout chosen by Device
-Control 2. Every other field is zero, and ``lrc_regs`` fills them in.
+Control 2. Root Control CRS Software Visibility Enable goes out as
+``crs_visible``. Every other field is zero, and ``lrc_regs`` fills them in.
 
 INTx and the root port's interrupt
 ----------------------------------

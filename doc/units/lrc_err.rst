@@ -68,8 +68,9 @@ Reporting
 ---------
 
 An own error is reported when it is unmasked and the Device Control
-reporting enable of its class is set (Unsupported Request also needs the UR
-reporting enable). It then counts as an error message from the root port's
+reporting enable of its class is set, or, for a non-fatal or fatal error, when
+Command SERR# Enable is set. Unsupported Request also needs the UR reporting
+enable. A reported own error counts as an error message from the root port's
 own requester ID. Own errors and received ERR_COR, ERR_NONFATAL and
 ERR_FATAL messages set ROOT_ERR_STATUS and the source IDs in the usual way of
 a root port: the first message of a class records its source ID, and a later
@@ -172,7 +173,7 @@ err_nonfatal      out    logic                               error line
 err_fatal         out    logic                               error line
 vsec_request      in     cfg_access_t                        vendor capability access from lrc_cfg
 vsec_rdata        out    [31:0]                              read data, one cycle after the access
-err_control       in     err_control_t                       Device Control and Root Control enables
+err_control       in     err_control_t                       Device Control, Command SERR# and Root Control enables
 err_detected      out    err_detected_t                      Device Status set pulses
 err_interrupt     out    logic                               root error interrupt level
 cfg_link_disable  in     logic                               Link Control Link Disable from lrc_cfg

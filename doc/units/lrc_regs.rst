@@ -101,6 +101,8 @@ Assertions
   still on while the unit is in DECODE.
 - At most one configuration access is outstanding, and it is stable until
   taken.
+- CPL_TIMEOUT is zero or at least 1,024, and ``settings.cpl_timeout_cycles``
+  never exceeds 0x7FFFFFFF.
 
 Verification
 ------------

@@ -222,6 +222,7 @@
 #define LRC_CONTROL_ECRC_CHECK       0x00000002u
 
 #define LRC_CPL_TIMEOUT_MIN          1024u
+#define LRC_CPL_TIMEOUT_MAX          0x7FFFFFFFu
 
 #define LRC_CRS_RETRY_MASK           0x000000FFu
 #define LRC_CRS_RETRY_RESET          0x00000008u
