@@ -30,12 +30,15 @@ WRITE_COMPARE = {
     0x21: 0xFFFFFFFF, 0x22: 0xFFFFFFFF, 0x23: 0xFFFFFFFF, 0x24: 0xFFFFFFFF,
 }
 
-# Smallest completion timeout in cycles, as the specification states it
+# Smallest and largest completion timeout in cycles, as the register map states them
 CPL_TIMEOUT_FLOOR = 1024
+CPL_TIMEOUT_CEILING = 0x7FFFFFFF
 
 
 def cpl_timeout_value(value):
-    return CPL_TIMEOUT_FLOOR if 0 < value < CPL_TIMEOUT_FLOOR else value
+    if 0 < value < CPL_TIMEOUT_FLOOR:
+        return CPL_TIMEOUT_FLOOR
+    return min(value, CPL_TIMEOUT_CEILING)
 
 
 def root_port_model():
@@ -188,7 +191,7 @@ async def test_config_controls(dut):
     await tb.write(regs.CPL_TIMEOUT, 0)
     await tb.write(regs.CFG_DEVICE_CONTROL2, regs.CFG_DEVCTL2_CTO_DISABLE)
     await tb.cycles(3)
-    assert int(dut.settings_cpl_timeout_cycles.value) == 0xFFFFFFFF
+    assert int(dut.settings_cpl_timeout_cycles.value) == CPL_TIMEOUT_CEILING
 
     # retrain is a one-cycle request
     monitor = cocotb.start_soon(count_high(dut.link_retrain_req, 12))
@@ -342,15 +345,16 @@ async def test_bridge_registers(dut):
 
 @cocotb.test()
 async def test_cpl_timeout_floor(dut):
-    """CPL_TIMEOUT raises a nonzero write below the floor to the floor and keeps the rest."""
+    """CPL_TIMEOUT raises a nonzero write below the floor, lowers one above the ceiling and keeps the rest."""
     tb = CtrlBench(dut, cycle_limit=20000)
     await tb.reset()
     regs = tb.regs
     assert regs.CPL_TIMEOUT_MIN == CPL_TIMEOUT_FLOOR
+    assert regs.CPL_TIMEOUT_MAX == CPL_TIMEOUT_CEILING
 
-    # below the floor, at it, above it, and zero for Device Control 2
+    # below the floor, at it, above it, at and above the ceiling, and zero for Device Control 2
     for value in (1, 2, 80, 104, CPL_TIMEOUT_FLOOR - 1, CPL_TIMEOUT_FLOOR, CPL_TIMEOUT_FLOOR + 1,
-                  1234, 0xFFFFFFFF, 0):
+                  1234, CPL_TIMEOUT_CEILING, CPL_TIMEOUT_CEILING + 1, 0xFFFFFFFF, 0):
         await tb.write(regs.CPL_TIMEOUT, value)
         expected = cpl_timeout_value(value)
         assert await tb.read(regs.CPL_TIMEOUT) == expected, f"write of {value}"
