@@ -195,8 +195,8 @@ Verification
 
 The unit testbench checks the error registers against a Python reference in
 120 random steps of reports from two units, messages, status and root status
-clears, mask, severity and Device Control changes. Directed tests cover the
-error lines, INTA and MSI for the root interrupt, a surprise link down with
+clears, mask, severity, Device Control and Command SERR# Enable changes.
+Directed tests cover the error lines, INTA and MSI for the root interrupt, a surprise link down with
 late answers, a hot reset with a slow link-down report, reset with the link
 up and a 300-cycle link-down report, and every containment trigger with its
 latency, the refused early releases and the accepted release. A monitor checks

@@ -28,6 +28,7 @@ class ErrorModel:
         self.source_uncor = 0
         self.device_status = 0
         self.device_control = 0
+        self.command_serr = False
         self.own_id = OWN_BUS << 8
 
     def enabled(self, bit):
@@ -67,9 +68,9 @@ class ErrorModel:
         if not self.enabled(r.CFG_DEVCTL_UR_REPORT):
             reportable &= ~(1 << r.ERR_UNSUPPORTED)
         cor = self.enabled(r.CFG_DEVCTL_COR_REPORT) and bool(reportable & self.correctable)
-        nonfatal = self.enabled(r.CFG_DEVCTL_NONFATAL_REPORT) and \
+        nonfatal = (self.enabled(r.CFG_DEVCTL_NONFATAL_REPORT) or self.command_serr) and \
             bool(reportable & ~self.correctable & ~self.severity)
-        fatal = self.enabled(r.CFG_DEVCTL_FATAL_REPORT) and \
+        fatal = (self.enabled(r.CFG_DEVCTL_FATAL_REPORT) or self.command_serr) and \
             bool(reportable & ~self.correctable & self.severity)
         if cor:
             self.root_event(SEV_COR, self.own_id)
@@ -212,10 +213,13 @@ async def test_error_logging_random(dut):
             bits = rng.getrandbits(7)
             await tb.write(r.VSEC_ROOT_ERR_STATUS, bits)
             model.root_status &= ~bits
-        elif choice < 0.92:
+        elif choice < 0.89:
             value = rng.getrandbits(4)
             await tb.write(r.CFG_DEVICE_CONTROL, value | 0x2810)
             model.device_control = value
+        elif choice < 0.92:
+            model.command_serr = not model.command_serr
+            await tb.write(r.CFG_COMMAND, r.CFG_COMMAND_SERR_EN if model.command_serr else 0, 0x3)
         else:
             bits = rng.getrandbits(4) << 16
             await tb.write(r.CFG_DEVICE_CONTROL, bits | 0x2810 | model.device_control, 0xF)
@@ -259,6 +263,22 @@ async def test_error_lines_and_root_interrupt(dut):
     source = await tb.read(r.VSEC_ERR_SOURCE_ID)
     assert source >> 16 == OWN_BUS << 8, f"source {source:#x}"
     await tb.write(r.VSEC_ROOT_ERR_STATUS, 0x7F)
+
+    # Command SERR# Enable reports own non-fatal errors, never correctable ones
+    await tb.write(r.CFG_DEVICE_CONTROL, 0x2810)
+    await tb.write(r.CFG_COMMAND, r.CFG_COMMAND_SERR_EN, 0x3)
+    await tb.write(r.VSEC_ERR_MASK, r.ERR_KINDS_MASK & ~(1 << r.ERR_CPL_TIMEOUT) & ~(1 << r.ERR_BAD_TLP))
+    await tb.report(1, [r.ERR_BAD_TLP])
+    await tb.cycles(3)
+    assert (int(dut.err_cor.value), int(dut.err_nonfatal.value)) == (0, 0)
+    await tb.report(1, [r.ERR_CPL_TIMEOUT])
+    await tb.cycles(3)
+    assert (int(dut.err_cor.value), int(dut.err_nonfatal.value)) == (0, 1)
+    await tb.write(r.CFG_COMMAND, 0, 0x3)
+    await tb.write(r.VSEC_ROOT_ERR_STATUS, 0x7F)
+    await tb.report(1, [r.ERR_CPL_TIMEOUT])
+    await tb.cycles(3)
+    assert int(dut.err_nonfatal.value) == 0, "own non-fatal error reported with every enable clear"
 
     # INTA while MSI is disabled
     await tb.write(r.VSEC_ROOT_ERR_COMMAND, r.VSEC_ROOT_CMD_COR_INT)
