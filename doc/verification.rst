@@ -205,8 +205,7 @@ coverage notes describe.
    * - ``throughput_transmit``, ``throughput_receive``
      - 256-byte writes with 64-bit addresses over 8,000 cycles, ACKs and
        credits returned after 1 us. In the receive test the link model acts
-       on the root port's ACK and UpdateFC DLLPs in the cycle they leave, so
-       only the transmit test has the 1 us return
+       on the root port's ACK and UpdateFC DLLPs 1 us after they leave
      - ``cp_rate_tx``, ``cp_rate_rx``
      - throughput target
    * - ``throughput_dma_read``

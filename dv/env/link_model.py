@@ -60,6 +60,7 @@ class LinkConfig:
     max_gap: int = 0                 # idle DWs between packets
     hold_acks: bool = False          # no ACK or NAK leaves while set
     strict_init2: bool = True        # FC_INIT2 left only on InitFC2 of P, NP and Cpl
+    dllp_return: int = 0             # received ACK, NAK and UpdateFC act this late, cycles
     seed: int = 1
     name: str = "link"
 
@@ -122,6 +123,7 @@ class LinkModel:
         self.fc_received = {c: [0, 0] for c in CLASSES}
         self.fc_pending = deque()         # (due, class, hdr, data)
         self.fc_dirty = set()
+        self.dllp_line = deque()          # (due, DLLP) received in DL_Active, acting late
         self.fc_last_update = {c: -10**9 for c in CLASSES}
         self.fc_periodic = self.now + self.config.updatefc_period
         self.fi1 = set()
@@ -356,6 +358,12 @@ class LinkModel:
             return
         if self.state == "inactive":
             return
+        if self.config.dllp_return and self.state == "active":
+            self.dllp_line.append((self.now + self.config.dllp_return, dllp))
+            return
+        self._act_on_dllp(dllp)
+
+    def _act_on_dllp(self, dllp):
         if dllp.kind in (ACK, NAK):
             if self.state == "active":
                 self._handle_acknak(dllp)
@@ -539,6 +547,8 @@ class LinkModel:
     def tick(self):
         """Advance one cycle and return the beat to send, or None."""
         self.now += 1
+        while self.dllp_line and self.dllp_line[0][0] <= self.now:
+            self._act_on_dllp(self.dllp_line.popleft()[1])
         if self.state == "active" and self.replay_timer is not None and self.now >= self.replay_timer:
             self.stats["replay_timeouts"] += 1
             self.replay_num += 1

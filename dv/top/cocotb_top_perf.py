@@ -3,6 +3,7 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from env.link_model import LinkConfig
 from env.ltssm import signal_bit
 from env.tlp import decode
 from model.refmodel import OKAY
@@ -13,6 +14,7 @@ WINDOW_CYCLES = 8000
 WARMUP = 2000
 HOST64 = 0x2_0000_0000
 TARGET = 48.0
+DLLP_RETURN = 533             # 1 us
 
 
 def queue_cpu_writes(tb, count, first=0, size=256):
@@ -55,8 +57,8 @@ async def throughput_transmit(dut):
 
 @cocotb.test()
 async def throughput_receive(dut):
-    """256-byte device writes, 64-bit addresses, over 8,000 cycles."""
-    tb = Testbench(dut)
+    """256-byte device writes, 64-bit addresses, over 8,000 cycles, root port DLLPs acting 1 us late."""
+    tb = Testbench(dut, link_config=LinkConfig(name="device", seed=1, dllp_return=DLLP_RETURN))
     await tb.bring_up(mps_code=1)
     tb.track_inbound()
     queue_device_writes(tb, 2800)
