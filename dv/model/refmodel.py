@@ -7,7 +7,19 @@ from model.rules import (check_memory_read, check_memory_write, read_bytes_wante
 
 OKAY, SLVERR, DECERR = 0, 2, 3
 WIN_MEM, WIN_IO, WIN_CFG = 0, 1, 2
+BURST_FIXED, BURST_INCR, BURST_WRAP = 0, 1, 2
 ALL_ONES = 0xFF
+LANES = 64
+
+# COMPLETION TIMEOUT SETTINGS
+TIMEOUT_FLOOR = 1024
+TIMEOUT_DISABLED = 0xFFFFFFFF
+TIMEOUT_DISABLE_BIT = 0x10           # Device Control 2 Completion Timeout Disable
+TIMEOUT_RANGES = {0x0: 5_330_000, 0x1: 39_975, 0x2: 2_665_000, 0x5: 15_990_000, 0x6: 53_300_000,
+                  0x9: 266_500_000, 0xA: 1_066_000_000}
+TIMEOUT_OTHER_RANGE = 5_330_000
+
+CRS_VENDOR_ID = 0x0001               # Vendor ID returned under CRS Software Visibility
 
 
 @dataclass
@@ -46,6 +58,74 @@ class Bridge:
     strict_posted: bool = False
     bus_master: bool = True
     memory_windows: list = field(default_factory=list)    # (base, limit) of the bridge windows
+
+
+def burst_addresses(address, size, beats, burst):
+    """Address of every beat of an AXI burst."""
+    step = 1 << size
+    if burst == BURST_FIXED:
+        return [address] * beats
+    if burst == BURST_WRAP:
+        container = step * beats
+        base = address & ~(container - 1)
+        return [base + (address - base + index * step) % container for index in range(beats)]
+    aligned = address & ~(step - 1)
+    return [address] + [aligned + index * step for index in range(1, beats)]
+
+
+def beat_bytes(address, size):
+    """Byte addresses that one beat of this address and size carries."""
+    return range(address, (address & ~((1 << size) - 1)) + (1 << size))
+
+
+def burst_lanes(address, size, beats, burst):
+    """(first lane, byte offset, byte count) of every beat, the bytes taken in beat order."""
+    lanes = []
+    offset = 0
+    for beat in burst_addresses(address, size, beats, burst):
+        count = len(beat_bytes(beat, size))
+        lanes.append((beat % LANES, offset, count))
+        offset += count
+    return lanes
+
+
+def stored_timeout(value):
+    """CPL_TIMEOUT as it reads back after a write of value."""
+    value &= 0xFFFFFFFF
+    return TIMEOUT_FLOOR if 0 < value < TIMEOUT_FLOOR else value
+
+
+def completion_timeout(register, control2):
+    """Completion timeout in cycles from CPL_TIMEOUT and Device Control 2."""
+    if register:
+        return stored_timeout(register)
+    if control2 & TIMEOUT_DISABLE_BIT:
+        return TIMEOUT_DISABLED
+    return TIMEOUT_RANGES.get(control2 & 0xF, TIMEOUT_OTHER_RANGE)
+
+
+def crs_vendor_id_read(register, enables, visible):
+    """True for a read that CRS Software Visibility completes at once, one that covers both Vendor ID bytes."""
+    return visible and register & ~3 == 0 and enables & 0x3 == 0x3
+
+
+def crs_read_value(register, enables, visible):
+    """DW returned for a configuration read that the device answers with CRS every time."""
+    if crs_vendor_id_read(register, enables, visible):
+        return 0xFFFF0000 | CRS_VENDOR_ID
+    return 0xFFFFFFFF
+
+
+def contained_write_answers(presented, drain):
+    """B responses allowed for a write whose B was first presented at presented.
+
+    A B presented before the drain took effect (at cycle drain) is a response
+    already given and keeps the value it was presented with. Every other
+    write outstanding at the trigger is answered SLVERR.
+    """
+    if presented is not None and presented < drain:
+        return {OKAY, SLVERR}
+    return {SLVERR}
 
 
 class OutboundModel:
@@ -94,6 +174,27 @@ class OutboundModel:
                 if target.kind == "mem":
                     result[target.address] = value
         return result
+
+    def expected_burst_bytes(self, address, size, beats, burst, words, strobes):
+        """PCIe byte address to value for a memory-window write burst, beat by beat.
+
+        words and strobes hold WDATA and WSTRB of each beat. A strobe outside
+        the beat's own bytes is ignored here and caught by the port monitor.
+        """
+        result = {}
+        for beat, word, strobe in zip(burst_addresses(address, size, beats, burst), words, strobes):
+            for byte in beat_bytes(beat, size):
+                lane = byte % LANES
+                if strobe >> lane & 1:
+                    target = self.decode(byte)
+                    if target.kind == "mem":
+                        result[target.address] = (word >> (8 * lane)) & 0xFF
+        return result
+
+    def burst_read_addresses(self, address, size, beats, burst):
+        """PCIe byte addresses of a memory-window read burst, in beat order."""
+        return [self.decode(byte).address for beat in burst_addresses(address, size, beats, burst)
+                for byte in beat_bytes(beat, size)]
 
     def check_write_tlps(self, tlps, expected):
         """Memory writes seen at the device for one AXI write, against expected bytes."""
@@ -326,13 +427,15 @@ class ReadAnswerModel:
             return {OKAY}
         return {OKAY, SLVERR}
 
-    def beat_errors(self, responses, data, address, size, expected, allowed, mixed=False):
+    def beat_errors(self, responses, data, address, size, expected, allowed, mixed=False, lanes=None):
         """R beats against the device bytes: OKAY beats carry them, SLVERR beats all-ones.
 
         Only a drain may end a burst begun with OKAY beats in SLVERR (mixed).
+        lanes gives the beats of a burst other than INCR (burst_lanes).
         """
         errors = []
-        lanes = beat_lanes(address, size, len(expected))
+        if lanes is None:
+            lanes = beat_lanes(address, size, len(expected))
         if len(responses) != len(lanes):
             errors.append(f"{len(responses)} R beats, expected {len(lanes)}")
         failed = None
