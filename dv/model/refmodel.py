@@ -13,7 +13,8 @@ LANES = 64
 
 # COMPLETION TIMEOUT SETTINGS
 TIMEOUT_FLOOR = 1024
-TIMEOUT_DISABLED = 0xFFFFFFFF
+TIMEOUT_CEILING = 0x7FFFFFFF        # larger CPL_TIMEOUT writes store this
+TIMEOUT_DISABLED = TIMEOUT_CEILING
 TIMEOUT_DISABLE_BIT = 0x10           # Device Control 2 Completion Timeout Disable
 TIMEOUT_RANGES = {0x0: 5_330_000, 0x1: 39_975, 0x2: 2_665_000, 0x5: 15_990_000, 0x6: 53_300_000,
                   0x9: 266_500_000, 0xA: 1_066_000_000}
@@ -92,7 +93,9 @@ def burst_lanes(address, size, beats, burst):
 def stored_timeout(value):
     """CPL_TIMEOUT as it reads back after a write of value."""
     value &= 0xFFFFFFFF
-    return TIMEOUT_FLOOR if 0 < value < TIMEOUT_FLOOR else value
+    if 0 < value < TIMEOUT_FLOOR:
+        return TIMEOUT_FLOOR
+    return min(value, TIMEOUT_CEILING)
 
 
 def completion_timeout(register, control2):

@@ -2,10 +2,7 @@ import pytest
 
 from top_runner import run_top
 
-KNOWN = {
-    "cpl_timeout_readback": "CPL_TIMEOUT reads 0x7FFFFFFF after a write above it, and the register map "
-                            "has a write of 1,024 or more stored as written",
-}
+KNOWN = {}
 
 TESTS = [
     "wrap_write_page_end",
