@@ -226,6 +226,10 @@ Rules for the caller, checked by assertions:
 - ``in_first`` opens and ``in_last`` closes a packet. One lane carries one packet
   at a time, and a new packet may start in the cycle after ``in_last``.
   ``in_valid`` may drop between beats.
+- A packet cut short upstream must be dropped with ``in_abandon``. The lane takes
+  the beat of that cycle first and then forgets the open packet, so a new packet
+  may start in the next cycle. A dropped packet gives no result, and a result
+  already on its way still comes.
 
 The first stage folds the seed into the first DW of the packet and computes a
 partial CRC per DW position as if the packet ran to DW 15, then sums them in four

@@ -320,8 +320,10 @@ credits are reset by ``link_reset``.
 
 In DL_INACTIVE, while ``link_up`` is low and on ``link_reset`` NEXT_RCV_SEQ returns to 0, NAK_SCHEDULED
 and the pending ACK clear, and no ACK/NAK is requested. Link down or link reset
-also forgets an open packet. lrc_rx_tl must reset its own packet state on
-``link_reset``.
+also forgets an open packet. Its LCRC lane forgets it one cycle later, after
+taking the last beat framing gave it, so the lane is free for the next TLP.
+Every beat of a TLP cut this way has already been passed on without a stop, so
+lrc_rx_tl must reset its own packet state on ``link_reset``.
 
 Link receive rules
 ------------------

@@ -351,7 +351,8 @@ on a drain one cycle after lrc_err raises it, like every other unit, and a
 register value one cycle after it is written. While ``drain.drain`` is high
 the input accepts and drops every beat, and the
 frame stage, stream buffer, descriptor queue, walker and replay sequence are
-cleared. A TLP that the packer was sending is cut off at the last beat issued.
+cleared. A TLP that the packer was sending is cut off at the last beat issued,
+and its LCRC lane drops it at the same edge.
 Beats already in the pipeline still leave under ``link_tx_ready``. DLLPs keep
 flowing. ``replay_empty`` is high during drain, because the replay buffer is
 discarded.

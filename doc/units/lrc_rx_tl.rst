@@ -110,7 +110,9 @@ Three CRC lanes compute the ECRC, and the TLP with arrival number n uses lane
 n mod 3. Each lane runs over the TLP DWs including the digest, and the TLP
 passes when the result equals the CRC-32 residue 2144DF1Ch (wire order, byte
 0 in bits 7:0). The digest is therefore never located. The result is used
-when TD is set and ``settings.ecrc_check_enable`` is set.
+when TD is set and ``settings.ecrc_check_enable`` is set. A TLP cut short by
+link down never gets its last beat here, and ``link_reset`` drops it from the
+segments and from its lane in the same cycle.
 
 Rings
 -----

@@ -15,6 +15,7 @@ module lrc_crc32_lane
     input  logic         in_first,    // first beat of the packet
     input  logic         in_last,     // last beat of the packet
     input  seq_t         in_seq,      // LCRC only, with in_first
+    input  logic         in_abandon,  // drop the open packet after the beat of this cycle
     output logic         out_valid,   // CRC_LATENCY cycles after the last beat
     output logic  [31:0] out_crc      // as transmitted, byte 0 at [7:0]
 );
@@ -160,6 +161,8 @@ module lrc_crc32_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      awaiting_head <= 1'b0;
+    end else if (in_abandon) begin
       awaiting_head <= 1'b0;
     end else if (in_valid) begin
       awaiting_head <= head_beat && mask_empty && !in_last;
@@ -322,6 +325,9 @@ module lrc_crc32_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      in_packet   <= 1'b0;
+      tail_closed <= 1'b0;
+    end else if (in_abandon) begin
       in_packet   <= 1'b0;
       tail_closed <= 1'b0;
     end else if (in_valid) begin

@@ -79,6 +79,7 @@ module lrc_dl_rx
   // ===========================================================================
   lane_input_t [NUM_LANES-1:0] lane_input;
   beat_t                       lane_data;
+  logic                        lane_abandon;
   dllp_end_t   [ NUM_ENDS-1:0] dllp_end;
   logic                        stream_valid;
   rx_stream_t                  stream;
@@ -94,6 +95,7 @@ module lrc_dl_rx
       .link_rx      (link_rx),
       .lane_input   (lane_input),
       .lane_data    (lane_data),
+      .lane_abandon (lane_abandon),
       .dllp_end     (dllp_end),
       .stream_valid (stream_valid),
       .stream       (stream),
@@ -104,7 +106,9 @@ module lrc_dl_rx
   // LCRC LANES
   // ===========================================================================
   // A TLP keeps its lane for all of its beats. The lane of the open TLP
-  // rotates, so the two starts of a beat always find two free lanes.
+  // rotates, so the two starts of a beat always find two free lanes. Link
+  // down and link reset drop the open TLP in framing, and its lane forgets it
+  // a cycle later, after taking the last beat it got.
   logic [NUM_LANES-1:0]       lane_valid;
   logic [NUM_LANES-1:0][31:0] lane_crc;
 
@@ -120,6 +124,7 @@ module lrc_dl_rx
         .in_first  (lane_input[lane].first),
         .in_last   (lane_input[lane].last),
         .in_seq    (lane_input[lane].seq),
+        .in_abandon(lane_abandon),
         .out_valid (lane_valid[lane]),
         .out_crc   (lane_crc[lane])
     );

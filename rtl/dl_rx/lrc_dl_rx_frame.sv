@@ -13,6 +13,7 @@ module lrc_dl_rx_frame
     // to the LCRC lanes, one cycle after the beat
     output lane_input_t [NUM_LANES-1:0] lane_input,
     output beat_t                       lane_data,
+    output logic                        lane_abandon,   // packets open after this beat are dropped
     // to the DLLP checks, two cycles after the beat
     output dllp_end_t   [ NUM_ENDS-1:0] dllp_end,
     // to the verdict stage, three cycles after the beat
@@ -157,15 +158,17 @@ module lrc_dl_rx_frame
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid   <= 1'b0;
-      s1_place   <= '0;
-      s1_tlp_dw  <= '0;
-      lane_input <= '0;
+      s1_valid     <= 1'b0;
+      s1_place     <= '0;
+      s1_tlp_dw    <= '0;
+      lane_input   <= '0;
+      lane_abandon <= 1'b0;
     end else begin
-      s1_valid   <= link_rx_valid;
-      s1_place   <= place;
-      s1_tlp_dw  <= link_rx_valid ? tlp_dw_d : '0;
-      lane_input <= lane_input_d;
+      s1_valid     <= link_rx_valid;
+      s1_place     <= place;
+      s1_tlp_dw    <= link_rx_valid ? tlp_dw_d : '0;
+      lane_input   <= lane_input_d;
+      lane_abandon <= clear;
     end
   end
 

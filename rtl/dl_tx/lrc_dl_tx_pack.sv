@@ -460,8 +460,7 @@ module lrc_dl_tx_pack
   logic                         wait_valid;
   logic                         insert_valid;
   lane_feed_t [LANES-1:0]       packed_feed;
-  logic       [LANES-1:0]       lane_open;
-  lane_feed_t [LANES-1:0]       lane_in;
+  logic                         lane_abandon;
   logic       [LANES-1:0]       lane_crc_valid;
   logic       [LANES-1:0][31:0] lane_crc;
   logic       [      2:0]       queue_count;
@@ -485,30 +484,9 @@ module lrc_dl_tx_pack
     end
   end
 
-  // A lane left open by a killed TLP gets an empty last beat, so the next
-  // packet on it starts clean.
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_in[lane] = packed_feed[lane];
-      if (!packed_feed[lane].valid && lane_open[lane] && !(held && held_lane == 1'(lane))) begin
-        lane_in[lane] = '0;
-        lane_in[lane].valid = 1'b1;
-        lane_in[lane].last = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_open <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (lane_in[lane].valid) begin
-          lane_open[lane] <= !lane_in[lane].last;
-        end
-      end
-    end
-  end
+  // A kill drops the held TLP at the next edge. Its lane is taking the last
+  // beat packed for it in that cycle, so the lane drops it at the same edge.
+  assign lane_abandon = link_reset || kill;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     lrc_crc32_lane #(
@@ -516,12 +494,13 @@ module lrc_dl_tx_pack
     ) u_lcrc (
         .clk       (clk),
         .rst_n     (rst_n),
-        .in_valid  (lane_in[lane].valid),
+        .in_valid  (packed_feed[lane].valid),
         .in_data   (packed_stage.beat.data),
-        .in_dw_mask(lane_in[lane].mask),
-        .in_first  (lane_in[lane].first),
-        .in_last   (lane_in[lane].last),
-        .in_seq    (lane_in[lane].seq),
+        .in_dw_mask(packed_feed[lane].mask),
+        .in_first  (packed_feed[lane].first),
+        .in_last   (packed_feed[lane].last),
+        .in_seq    (packed_feed[lane].seq),
+        .in_abandon(lane_abandon),
         .out_valid (lane_crc_valid[lane]),
         .out_crc   (lane_crc[lane])
     );

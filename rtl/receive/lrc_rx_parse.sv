@@ -190,6 +190,7 @@ module lrc_rx_parse
         .in_first  (in_first),
         .in_last   (in_last),
         .in_seq    ('0),
+        .in_abandon(flush),
         .out_valid (ecrc_valid[lane]),
         .out_crc   (crc)
     );
