@@ -419,7 +419,9 @@ the LCRC), because both take each byte from bit 0 and complement the result.
      - 600 packets of 1 to 79 DWs at random offsets, with stalls, empty first and
        last beats and noise outside the mask, against a bit-serial CRC-32, then
        300 packets that open with two or three empty beats in a row, against
-       the CRC-32 of Python's ``zlib``
+       the CRC-32 of Python's ``zlib``, then 600 packets with about 30 % of
+       those that span two or more beats cut by ``in_abandon``, on the last
+       beat sent or in a later cycle, and further pulses with no packet open
    * - ``lrc_fifo``, depth 4 and 5
      - 15,000 cycles of random push, pop and flush against a Python queue
    * - ``lrc_ram``

@@ -388,6 +388,8 @@ and every test has a cycle watchdog.
      - drain in mid-traffic, link down, link reset, initialization again
    * - ``link_down_in_mid_traffic``
      - ``link_up`` low during traffic without drain, no request after it, initialization again
+   * - ``link_down_in_mid_tlp``
+     - ``link_up`` low with a TLP open, once a cycle after its beat and once with the beat, cutting a TLP on each of the three lanes, then nine TLPs over every lane, all good
    * - ``reset_in_mid_traffic``
      - ``rst_n`` during traffic with the link going down, a beat in the first cycle after reset, initialization again
    * - ``random_traffic_seed_1..3``

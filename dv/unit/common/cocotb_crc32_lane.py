@@ -41,7 +41,7 @@ def zlib_crc(ecrc_mode, seq, payload):
     return zlib.crc32(bytes([(seq >> 8) & 0x0F, seq & 0xFF]) + payload)
 
 
-async def run_packets(dut, ecrc_mode, seed, count, leading=None, reference=None):
+async def run_packets(dut, ecrc_mode, seed, count, leading=None, reference=None, cut=0.0):
     start_clock(dut)
     cocotb.start_soon(cycle_watchdog(dut.clk, 60 * count + 1000))
     rng = random.Random(seed)
@@ -51,13 +51,16 @@ async def run_packets(dut, ecrc_mode, seed, count, leading=None, reference=None)
     dut.in_dw_mask.value = 0
     dut.in_data.value = 0
     dut.in_seq.value = 0
+    dut.in_abandon.value = 0
     await reset(dut)
 
     due = {}  # cycle: expected CRC
     cycle = 0
     checked = 0
+    abandoned = 0
 
-    async def clock_cycle(valid=False, data=0, mask=0, first=False, last=False, seq=0):
+    async def clock_cycle(valid=False, data=0, mask=0, first=False, last=False, seq=0,
+                          abandon=False):
         nonlocal cycle, checked
         await FallingEdge(dut.clk)
         out_valid = bool(dut.out_valid.value)
@@ -73,6 +76,7 @@ async def run_packets(dut, ecrc_mode, seed, count, leading=None, reference=None)
         dut.in_first.value = int(first)
         dut.in_last.value = int(last)
         dut.in_seq.value = seq
+        dut.in_abandon.value = int(abandon)
         cycle += 1
 
     for _ in range(count):
@@ -89,8 +93,17 @@ async def run_packets(dut, ecrc_mode, seed, count, leading=None, reference=None)
         first_offset = rng.randrange(DWS)
         empty_first = leading(rng) if leading else int(rng.random() < 0.1)
         beats = packet_beats(rng, dw_count, first_offset, empty_first, rng.random() < 0.1)
+
+        # a cut packet is dropped with its last beat sent or in a later idle cycle
+        kept = len(beats)
+        abandon_with_beat = False
+        if cut and len(beats) > 1 and rng.random() < cut:
+            kept = rng.randrange(1, len(beats))
+            abandon_with_beat = rng.random() < 0.5
+            abandoned += 1
+
         next_dw = 0
-        for index, positions in enumerate(beats):
+        for index, positions in enumerate(beats[:kept]):
             # DWs outside the mask carry noise
             words = [rng.getrandbits(32) for _ in range(DWS)]
             mask = 0
@@ -104,13 +117,20 @@ async def run_packets(dut, ecrc_mode, seed, count, leading=None, reference=None)
             last = index == len(beats) - 1
             if last:
                 due[cycle + CRC_LATENCY] = expected
-            await clock_cycle(True, data, mask, index == 0, last, seq if index == 0 else 0)
+            abandon = abandon_with_beat and index == kept - 1
+            await clock_cycle(True, data, mask, index == 0, last, seq if index == 0 else 0, abandon)
             # stalls inside and between packets
             while rng.random() < 0.2:
                 await clock_cycle()
+
+        # the rest of the cut, or an abandon with no packet open
+        if kept < len(beats) and not abandon_with_beat:
+            await clock_cycle(abandon=True)
+        elif cut and rng.random() < cut / 4:
+            await clock_cycle(abandon=True)
     for _ in range(CRC_LATENCY + 2):
         await clock_cycle()
-    assert checked == count and not due
+    assert checked == count - abandoned and not due
 
 
 @cocotb.test()
@@ -125,3 +145,11 @@ async def empty_leading_beats(dut):
     ecrc_mode = bool(int(dut.ECRC.value))
     await run_packets(dut, ecrc_mode, 61 + ecrc_mode, 300, leading=lambda rng: rng.choice([2, 2, 3]),
                       reference=zlib_crc)
+
+
+@cocotb.test()
+async def abandoned_packets(dut):
+    """Packets cut after one or more beats by in_abandon, then whole packets on the same lane."""
+    ecrc_mode = bool(int(dut.ECRC.value))
+    await run_packets(dut, ecrc_mode, 71 + ecrc_mode, 600, leading=lambda rng: rng.choice([0, 0, 1, 2]),
+                      cut=0.3)

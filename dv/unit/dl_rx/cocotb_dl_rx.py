@@ -5,7 +5,7 @@ import cocotb
 from dl_rx_bench import Bench, place
 from dl_rx_model import (ACK, BAD, DUPLICATE, ERR_BAD_TLP, ERR_RECEIVER, GOOD, INACTIVE, NAK,
                          NULLIFIED, UPDATEFC, dllp_body_acknak, dllp_body_fc, dllp_packet,
-                         empty_beat, tlp_body, tlp_packet)
+                         empty_beat, pack, tlp_body, tlp_packet)
 
 
 def tlp(rng, seq, dws=3, **kwargs):
@@ -282,6 +282,44 @@ async def link_down_in_mid_traffic(dut):
     bench.send([tlp(rng, 0, 3)])
     await bench.drain_queue(8)
     assert bench.kinds()[-1] == GOOD
+
+
+def open_after(beats):
+    """True when a packet is still open after the last of these beats."""
+    open_packet = False
+    for beat in beats:
+        events = [(beat["start_dw"][s], True) for s in range(2) if beat["start"][s]]
+        events += [(beat["stop_dw"][s], False) for s in range(2) if beat["stop"][s]]
+        for _, starts in sorted(events):
+            open_packet = starts
+    return open_packet
+
+
+@cocotb.test()
+async def link_down_in_mid_tlp(dut):
+    rng = random.Random(23)
+    bench = Bench(dut, ack_limit=4)
+    await bench.start()
+
+    # TLPs of 22 link DWs each open a lane in turn, so these cuts leave TLPs
+    # 2, 3 and 3 open on each of the three lanes
+    for kept, with_beat in ((3, False), (5, True), (5, False)):
+        await bench.bring_up()
+        beats = pack([tlp(rng, seq, 20) for seq in range(8)])[:kept]
+        assert open_after(beats)
+        bench.send_beats(beats[:-1] if with_beat else beats)
+        await bench.drain_queue(0)
+        if with_beat:
+            bench.send_beats(beats[-1:])
+        bench.ctrl.link_up = False
+        await bench.run(8)
+        assert bench.states[-1][1] == INACTIVE
+
+    await bench.bring_up()
+    verdicts_before = len(bench.verdicts)
+    bench.send([tlp(rng, seq, size) for seq, size in enumerate([20, 3, 30, 14, 20, 7, 40, 20, 3])])
+    await bench.drain_queue(12)
+    assert bench.kinds()[verdicts_before:] == [GOOD] * 9
 
 
 @cocotb.test()
