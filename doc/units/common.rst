@@ -226,6 +226,10 @@ Rules for the caller, checked by assertions:
 - ``in_first`` opens and ``in_last`` closes a packet. One lane carries one packet
   at a time, and a new packet may start in the cycle after ``in_last``.
   ``in_valid`` may drop between beats.
+- A packet cut short upstream must be dropped with ``in_abandon``. The lane takes
+  the beat of that cycle first and then forgets the open packet, so a new packet
+  may start in the next cycle. A dropped packet gives no result, and a result
+  already on its way still comes.
 
 The first stage folds the seed into the first DW of the packet and computes a
 partial CRC per DW position as if the packet ran to DW 15, then sums them in four
@@ -415,7 +419,9 @@ the LCRC), because both take each byte from bit 0 and complement the result.
      - 600 packets of 1 to 79 DWs at random offsets, with stalls, empty first and
        last beats and noise outside the mask, against a bit-serial CRC-32, then
        300 packets that open with two or three empty beats in a row, against
-       the CRC-32 of Python's ``zlib``
+       the CRC-32 of Python's ``zlib``, then 600 packets with about 30 % of
+       those that span two or more beats cut by ``in_abandon``, on the last
+       beat sent or in a later cycle, and further pulses with no packet open
    * - ``lrc_fifo``, depth 4 and 5
      - 15,000 cycles of random push, pop and flush against a Python queue
    * - ``lrc_ram``

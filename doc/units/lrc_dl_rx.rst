@@ -325,8 +325,10 @@ credits are reset by ``link_reset``.
 
 In DL_INACTIVE, while ``link_up`` is low and on ``link_reset`` NEXT_RCV_SEQ returns to 0, NAK_SCHEDULED
 and the pending ACK clear, and no ACK/NAK is requested. Link down or link reset
-also forgets an open packet. lrc_rx_tl must reset its own packet state on
-``link_reset``.
+also forgets an open packet. Its LCRC lane forgets it one cycle later, after
+taking the last beat framing gave it, so the lane is free for the next TLP.
+Every beat of a TLP cut this way has already been passed on without a stop, so
+lrc_rx_tl must reset its own packet state on ``link_reset``.
 
 Link receive rules
 ------------------
@@ -391,6 +393,8 @@ and every test has a cycle watchdog.
      - drain in mid-traffic, link down, link reset, initialization again
    * - ``link_down_in_mid_traffic``
      - ``link_up`` low during traffic without drain, no request after it, initialization again
+   * - ``link_down_in_mid_tlp``
+     - ``link_up`` low with a TLP open, once a cycle after its beat and once with the beat, cutting a TLP on each of the three lanes, then nine TLPs over every lane, all good
    * - ``reset_in_mid_traffic``
      - ``rst_n`` during traffic with the link going down, a beat in the first cycle after reset, initialization again
    * - ``random_traffic_seed_1..3``
