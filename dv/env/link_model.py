@@ -60,6 +60,7 @@ class LinkConfig:
     max_gap: int = 0                 # idle DWs between packets
     hold_acks: bool = False          # no ACK or NAK leaves while set
     strict_init2: bool = True        # FC_INIT2 left only on InitFC2 of P, NP and Cpl
+    ignore_peer_credits: bool = False  # send past the root port's credits, to provoke overflow
     seed: int = 1
     name: str = "link"
 
@@ -167,6 +168,8 @@ class LinkModel:
         fc_class, hdr, data = tlp_credits(tlp)
         if fc_class not in self.fc_limit:
             return False
+        if self.config.ignore_peer_credits:
+            return True
         limit = self.fc_limit[fc_class]
         consumed = self.fc_consumed[fc_class]
         inf_hdr, inf_data = self.fc_infinite[fc_class]
@@ -330,6 +333,10 @@ class LinkModel:
         consumed = self.fc_consumed[fc_class]
         granted_hdr = (dllp.hdr_fc - consumed[0]) % HDR_FIELD
         granted_data = (dllp.data_fc - consumed[1]) % DATA_FIELD
+
+        # Past an overflow our count runs ahead of what the peer took, so its grant cannot be judged
+        if self.config.ignore_peer_credits:
+            granted_hdr = granted_data = 0
         if not inf_hdr and granted_hdr > HDR_LIMIT:
             raise LinkProtocolError(
                 f"{self.config.name}: UpdateFC {fc_class} grants {granted_hdr} headers beyond those consumed")

@@ -226,6 +226,20 @@ def test_credits_gate_transmit():
     assert len(right.rx_queue) == 8
 
 
+def test_ignored_credits_overrun_the_peer():
+    left = LinkModel(LinkConfig(name="left", ignore_peer_credits=True))
+    right = LinkModel(LinkConfig(name="right", advertise={"P": (4, 64), "NP": (2, 16), "CPL": (0, 0)}))
+    left.link_up()
+    right.link_up()
+    right.auto_release = False
+    connect_back_to_back(left, right, 2000, until=lambda: left.active and right.active)
+    for _ in range(6):
+        left.send(mwr_tlp(0x80, bytes(4)))
+    with pytest.raises(LinkProtocolError, match="exceeded P header"):
+        connect_back_to_back(left, right, 500)
+    assert len(right.rx_queue) == 4
+
+
 def test_posted_passes_blocked_non_posted():
     left = LinkModel(LinkConfig(name="left"))
     right = LinkModel(LinkConfig(name="right", advertise={"P": (127, 2047), "NP": (1, 16), "CPL": (0, 0)}))
