@@ -1,7 +1,9 @@
 // Testbench wrapper: lrc_top with its bus structs flattened to cocotbext names.
 module lrc_tb_top
   import lrc_pkg::*;
-(
+#(
+    parameter bit FORMAL_CONFIG = 1'b0  // build lrc_top with LRC_FORMAL_CONFIG
+) (
     input  logic                     clk,
     input  logic                     rst_n,
     // outbound AXI subordinate
@@ -124,6 +126,8 @@ module lrc_tb_top
     output logic                     link_disable_req
 );
 
+  localparam lrc_config_t CFG = FORMAL_CONFIG ? LRC_FORMAL_CONFIG : LRC_DEFAULT_CONFIG;
+
   axi_req_t   s_axi_req;
   axi_resp_t  s_axi_resp;
   axi_req_t   m_axi_req;
@@ -245,7 +249,9 @@ module lrc_tb_top
           stop_rx_err: link_rx_stop_rx_err
       };
 
-  lrc_top u_top (
+  lrc_top #(
+      .CFG(CFG)
+  ) u_top (
       .clk               (clk),
       .rst_n             (rst_n),
       .s_axi_req         (s_axi_req),
