@@ -1,3 +1,6 @@
+import re
+from pathlib import Path
+
 from env.tlp import decode, enabled_bytes, payload
 
 RCB = 64
@@ -150,3 +153,121 @@ def split_inbound_read(address, size):
 
 def write_bytes(tlp):
     return enabled_bytes(tlp)
+
+
+# FLOW CONTROL
+HDR_FIELD = 256
+DATA_FIELD = 4096
+DATA_CREDIT_BYTES = 16
+UNSCALED_HDR_LIMIT = 127
+
+
+def beyond_credits(arrivals, updates, advertised):
+    """Indices of the TLPs of one class that arrive past the receiver's credits.
+
+    arrivals holds (cycle, header credits, data credits) of every TLP of the
+    class in order, updates the (cycle, header field, data field) of every
+    UpdateFC the receiver sent for it, and advertised its InitFC pair. This is
+    the receiver overflow check of the PCI Express Base Specification,
+    Revision 5.0, section 2.6.1.2: every TLP adds to CREDITS_RECEIVED, and a
+    TLP overflows when CREDITS_ALLOCATED less CREDITS_RECEIVED, modulo the
+    field, is half the field or more. CREDITS_ALLOCATED is the InitFC value,
+    then the field of the last UpdateFC sent before the TLP arrived.
+    """
+    allocated = list(advertised)
+    infinite = [advertised[0] == 0, advertised[1] == 0]
+    received = [0, 0]
+    pending = sorted(updates)
+    beyond = []
+    for index, (cycle, hdr, data) in enumerate(arrivals):
+        while pending and pending[0][0] <= cycle:
+            _, allocated[0], allocated[1] = pending.pop(0)
+        received[0] = (received[0] + hdr) % HDR_FIELD
+        received[1] = (received[1] + data) % DATA_FIELD
+        over_hdr = not infinite[0] and (allocated[0] - received[0]) % HDR_FIELD >= HDR_FIELD // 2
+        over_data = not infinite[1] and (allocated[1] - received[1]) % DATA_FIELD >= DATA_FIELD // 2
+        if over_hdr or over_data:
+            beyond.append(index)
+    return beyond
+
+
+# CONFIGURATIONS
+PACKAGE = Path(__file__).resolve().parents[2] / "rtl" / "lrc_pkg.sv"
+
+
+def named_config(name, path=PACKAGE):
+    """Fields of one named lrc_config_t of the package, by name."""
+    text = Path(path).read_text()
+    match = re.search(rf"localparam\s+lrc_config_t\s+{name}\s*=\s*'\{{(.*?)\}};", text, re.S)
+    if match is None:
+        raise ValueError(f"{name} not found in {path}")
+    fields = {}
+    for item in match.group(1).split(","):
+        key, _, value = item.partition(":")
+        fields[key.strip()] = int(value.strip().replace("_", ""), 0)
+    return fields
+
+
+def initfc_fit_errors(initfc, config):
+    """Advertised credits against the buffers of a configuration.
+
+    Header credits may not pass the receive header queue, posted data credits
+    the posted ring, and completions are advertised infinite because the
+    completion ring is reserved before each read issues.
+    """
+    errors = []
+    for fc_class, depth in (("P", config["p_hdr_depth"]), ("NP", config["np_hdr_depth"])):
+        hdr, _ = initfc.get(fc_class, (None, None))
+        if hdr is None:
+            errors.append(f"no InitFC for {fc_class}")
+        elif not 0 < hdr <= min(depth, UNSCALED_HDR_LIMIT):
+            errors.append(f"{fc_class} header credits {hdr} do not fit the {depth}-entry header queue")
+    _, p_data = initfc.get("P", (0, 0))
+    if not 0 < p_data * DATA_CREDIT_BYTES <= config["posted_ring_bytes"]:
+        errors.append(f"P data credits {p_data} ({p_data * DATA_CREDIT_BYTES} bytes) do not fit the "
+                      f"{config['posted_ring_bytes']}-byte posted ring")
+    if initfc.get("CPL") != (0, 0):
+        errors.append(f"completion credits {initfc.get('CPL')}, expected infinite")
+    return errors
+
+
+# ERROR REPORTING
+DEVCTL_COR_REPORT = 0x1
+DEVCTL_NONFATAL_REPORT = 0x2
+DEVCTL_FATAL_REPORT = 0x4
+COMMAND_SERR_EN = 0x100
+ROOT_COR, ROOT_MULTI_COR, ROOT_UNCOR, ROOT_MULTI_UNCOR = 0x01, 0x02, 0x04, 0x08
+ROOT_FIRST_FATAL, ROOT_NONFATAL, ROOT_FATAL = 0x10, 0x20, 0x40
+
+
+def own_error_message(severity, command, device_control):
+    """Message that an error the root port detects itself signals, or None.
+
+    severity is correctable, nonfatal or fatal. As in the PCI Express Base
+    Specification, Revision 5.0, section 6.2.6, SERR# Enable in the Command
+    register enables the uncorrectable messages beside the Device Control
+    reporting enables, and correctable messages follow Device Control alone.
+    """
+    if severity == "correctable":
+        return "ERR_COR" if device_control & DEVCTL_COR_REPORT else None
+    enable = DEVCTL_FATAL_REPORT if severity == "fatal" else DEVCTL_NONFATAL_REPORT
+    if device_control & enable or command & COMMAND_SERR_EN:
+        return "ERR_FATAL" if severity == "fatal" else "ERR_NONFATAL"
+    return None
+
+
+def root_error_status(messages):
+    """ROOT_ERR_STATUS after a sequence of error messages from a clear register."""
+    status = 0
+    for message in messages:
+        if message is None:
+            continue
+        if message == "ERR_COR":
+            status |= ROOT_MULTI_COR if status & ROOT_COR else ROOT_COR
+            continue
+        if status & ROOT_UNCOR:
+            status |= ROOT_MULTI_UNCOR
+        else:
+            status |= ROOT_UNCOR | (ROOT_FIRST_FATAL if message == "ERR_FATAL" else 0)
+        status |= ROOT_FATAL if message == "ERR_FATAL" else ROOT_NONFATAL
+    return status
