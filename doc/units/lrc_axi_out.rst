@@ -298,7 +298,9 @@ one is sent.
 - A chunk of a full-width INCR burst ends at the aligned boundary of
   Max_Payload_Size or 256 bytes, whichever is smaller, or at WLAST. A TLP
   therefore never crosses MPS, 256 bytes or 4 KB.
-- Every beat of a narrow, WRAP or FIXED burst is a chunk of its own.
+- Every beat of a narrow, WRAP or FIXED burst is a chunk of its own. A WRAP
+  beat whose last byte is the last byte of the wrap region is followed by the
+  region base, also when the region ends at a 4 KB page end.
 - The emitter cuts a chunk into runs. A run starts at an enabled DW. If that DW
   is enabled up to byte 3 it extends over fully enabled DWs and may end with
   one DW enabled from byte 0; otherwise the run is that one DW. Each run is one
@@ -416,3 +418,17 @@ DW past the length of an MWr must be zero. ``test_narrow_beat_tail`` adds
 short writes of 64-byte beats at any offset, runs late in a full chunk whose
 last beat would wrap to the chunk start, and random writes of 1 to 299 bytes
 with and without DW gaps.
+
+``cocotb_outbound_write`` holds the tests of the write answer rules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - checks
+   * - ``test_wrap_page_end``
+     - WRAP writes of 2 to 16 beats of 4 to 64 bytes whose region ends at a
+       page end, entered at every beat past the base. The MWr addresses must
+       follow the AXI wrap rule, and the MRd of the same WRAP read must cover
+       the region from the start address.

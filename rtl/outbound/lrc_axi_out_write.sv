@@ -215,7 +215,8 @@ module lrc_axi_out_write
   logic        [                     11:0] next_beat_address;
   logic        [                     12:0] beat_bytes;
   logic        [                     12:0] wrap_size;
-  logic        [                     12:0] wrap_base;
+  logic        [                     11:0] wrap_mask;
+  logic                                    wrap_top;  // the beat ends the wrap region
   logic        [                      1:0] chunk_lines_log;
   logic                                    chunk_open;
   logic                                    w_last;
@@ -248,15 +249,15 @@ module lrc_axi_out_write
   always_comb begin
     beat_bytes = 13'd1 << cmd_size;
     wrap_size = 13'(cmd_beats) << cmd_size;
-    wrap_base = {1'b0, cmd_address} & ~(wrap_size - 13'd1);
+    wrap_mask = 12'(wrap_size - 13'd1);
+    // Compare last bytes, not the address after the beat, because a region
+    // that ends at the page end has its end on bit 12.
+    wrap_top = (beat_address | 12'(beat_bytes - 13'd1)) == (cmd_address | wrap_mask);
     next_beat_address = beat_address;
     if (cmd_burst == AXI_BURST_INCR) begin
       next_beat_address = 12'(({1'b0, beat_address} & ~(beat_bytes - 13'd1)) + beat_bytes);
     end else if (cmd_burst == AXI_BURST_WRAP) begin
-      next_beat_address = 12'({1'b0, beat_address} + beat_bytes);
-      if ({1'b0, next_beat_address} == wrap_base + wrap_size) begin
-        next_beat_address = wrap_base[11:0];
-      end
+      next_beat_address = wrap_top ? cmd_address & ~wrap_mask : beat_address + 12'(beat_bytes);
     end
   end
 

@@ -1,0 +1,85 @@
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from unit.outbound.outbound_env import OKAY, Tb, beat_addresses
+
+MEM32 = 0x4000_0000
+TARGET32 = 0x8000_0000
+
+
+class CaptureTb(Tb):
+    """Keeps the address of every MWr."""
+
+    def __init__(self, dut, **kwargs):
+        super().__init__(dut, **kwargs)
+        self.mwr_addresses = []
+
+    def posted(self, h, payload):
+        self.mwr_addresses.append(h["address"])
+        super().posted(h, payload)
+
+
+def full_beats(tb, address, beats, size, burst):
+    """Random data with every strobe of each beat's own bytes set."""
+    out = []
+    for a in beat_addresses(address, beats, size, burst):
+        nbytes = 1 << size
+        first = (a & ~(nbytes - 1)) % 64
+        out.append((tb.rng.getrandbits(512), ((1 << nbytes) - 1) << first))
+    return out
+
+
+@cocotb.test(timeout_time=60, timeout_unit="us")
+async def test_wrap_page_end(dut):
+    """WRAP writes and reads whose region ends at a 4 KB page end wrap to the region base."""
+    tb = CaptureTb(dut, seed=301, bad_rate=0.0, duplicate_rate=0.0)
+    await tb.start()
+    page = 0
+
+    # the 1 KB region 0x...1C00 to 0x...1FFF entered at 0x...1F40
+    address = MEM32 + 0x3_1F40
+    tb.write(address, full_beats(tb, address, 16, 6, 2), 1, 6, 2)
+    await tb.drain_all()
+    expected = [TARGET32 + a - MEM32 for a in beat_addresses(address, 16, 6, 2)]
+    tb.check(tb.mwr_addresses == expected,
+             "MWr addresses " + ", ".join(f"{a:#x}" for a in tb.mwr_addresses[:6]) +
+             " expected " + ", ".join(f"{a:#x}" for a in expected[:6]))
+
+    # every WRAP length and beat size whose region ends at a page end, entered past its base
+    for size in range(2, 7):
+        for beats in (2, 4, 8, 16):
+            region = beats << size
+            for step in range(1, beats):
+                page += 1
+                address = MEM32 + 0x10_0000 + 0x1000 * page - region + (step << size)
+                start = len(tb.mwr_addresses)
+                tb.write(address, full_beats(tb, address, beats, size, 2), page % 8, size, 2)
+                await tb.drain_all()
+                got = [a & ~3 for a in tb.mwr_addresses[start:]]
+                want = [(TARGET32 + a - MEM32) & ~3 for a in beat_addresses(address, beats, size, 2)]
+                tb.check(got == want, f"WRAP of {beats} x {1 << size} bytes at {address:#x}: MWr at "
+                                      + ", ".join(f"{a:#x}" for a in got))
+
+                # The MRd of a WRAP read cover the region from the start address
+                # on. R data is not checked, because it comes from lrc_tag_tracker.
+                sent = len(tb.np_log)
+                tb.read(address, beats, page % 8, size, 2)
+                while not tb.ar_log or tb.ar_log[-1]["address"] != address:
+                    await RisingEdge(dut.clk)
+                request = tb.expected_r[page % 8][-1]
+                request["beats"] = type(request["beats"])((None, OKAY) for _ in request["beats"])
+                await tb.drain_all()
+                pieces = tb.np_log[sent:]
+                covered = set()
+                for h in pieces:
+                    first = h["address"] + ((h["first_be"] & -h["first_be"]).bit_length() - 1)
+                    covered |= set(range(first, h["address"] + 4 * h["length"]))
+                base = (TARGET32 + address - MEM32) & ~(region - 1)
+                tb.check(pieces and pieces[0]["address"] == (TARGET32 + address - MEM32) & ~3,
+                         f"WRAP read at {address:#x}: first MRd at {pieces[0]['address'] if pieces else 0:#x}")
+                tb.check(covered == set(range(base, base + region)),
+                         f"WRAP read of {beats} x {1 << size} bytes at {address:#x}: MRd bytes "
+                         f"{min(covered, default=0):#x} to {max(covered, default=0):#x}")
+    await tb.drain_all()
+    tb.compare_memory()
+    tb.finish()
