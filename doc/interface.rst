@@ -265,7 +265,11 @@ Where requests meet
      - Responses already given stand. Every request outstanding at the
        trigger, and every new one, gets SLVERR (all-ones data). Received TLPs
        not yet released are dropped. Manager bursts already started finish
-       with WSTRB zero.
+       with WSTRB zero. A B keeps its response only when BVALID is high by
+       the cycle after the drain starts (the cycle in which
+       ``link_disable_req`` rises for containment or a link-down drain).
+       Every B first presented later is SLVERR, also for a posted write whose
+       MWr had already left.
    * - Release or link-down reset against outstanding requests
      - The link-facing state is reset only after every request is answered
        and accepted, the manager is idle, and the link is down.

@@ -333,7 +333,8 @@ The done event for a posted write is queued with the P handshake of its last
 TLP, and lrc_tag_tracker turns it into an early B. The done queue has two
 entries and a registered room flag, so ``write_done_valid`` leaves from flops
 and one cycle after that handshake. The response of a done event is fixed when
-it is queued. A write whose strobes are all zero makes no TLP and is done at
+it is queued, but lrc_tag_tracker answers SLVERR for every B that it loads in
+a drain. A write whose strobes are all zero makes no TLP and is done at
 once. Misses, dropped ECAM writes and refused
 accesses consume their W beats and are done with DECERR, OKAY or SLVERR. In drain
 the emitter withdraws ``p_valid`` (the only case where it drops without a
@@ -432,3 +433,7 @@ with and without DW gaps.
        page end, entered at every beat past the base. The MWr addresses must
        follow the AXI wrap rule, and the MRd of the same WRAP read must cover
        the region from the start address.
+   * - ``test_drain_b_held``
+     - six writes with BREADY low, all MWr handed over or two handed over and
+       four held, then the drain. Only the B on the channel keeps OKAY, and
+       the other five are SLVERR

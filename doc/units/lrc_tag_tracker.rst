@@ -585,16 +585,22 @@ by the release that completes the tag and cleared when the tag is taken.
      - B
    * - posted, dropped or refused
      - its done event has arrived
-     - the response of the done event
+     - the response of the done event, SLVERR in a drain
    * - parked, discarded in drain or at its deadline
      - done and paired
      - SLVERR
    * - parked
      - its tag is complete
-     - OKAY for SC, SLVERR for any other status, the tag is freed
+     - OKAY for SC, SLVERR for any other status or in a drain, the tag is freed
    * - parked, not complete
      - expired or ``drain`` set, with its tag paired
      - SLVERR, the tag times out
+
+Every B loaded into the B register while ``drain`` is set is SLVERR, whatever
+the done event said, because the drain may have discarded the posted write in
+lrc_tx_tl after its done event. A B already in the register keeps its
+response. With the drain registered at the input, that is every B loaded from
+the second cycle of the drain on.
 
 The pick runs in two registered steps over the 32 slots: the candidates (live,
 first of their ID, ready), then the one candidate with no older candidate in

@@ -339,6 +339,9 @@ module lrc_tag_write
   assign consume_tag = tag[answer_slot];
   assign timeout_tag = tag[answer_slot];
 
+  // A B loaded in a drain is SLVERR whatever its done event said, because the
+  // drain discards posted writes still queued behind it. Only a B already on
+  // the channel keeps its response.
   always_comb begin
     answer_resp   = resp[answer_slot];
     consume_valid = 1'b0;
@@ -353,6 +356,9 @@ module lrc_tag_write
         timeout_valid = answer;
         answer_resp   = AXI_RESP_SLVERR;
       end
+    end
+    if (drain.drain) begin
+      answer_resp = AXI_RESP_SLVERR;
     end
   end
 

@@ -1,22 +1,25 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from unit.outbound.outbound_env import OKAY, Tb, beat_addresses
+from unit.outbound.outbound_env import OKAY, SLVERR, Tb, beat_addresses, leave_drain
 
 MEM32 = 0x4000_0000
 TARGET32 = 0x8000_0000
 
 
 class CaptureTb(Tb):
-    """Keeps the address of every MWr."""
+    """Keeps the address of every MWr and can stop posted credits after a count."""
 
     def __init__(self, dut, **kwargs):
         super().__init__(dut, **kwargs)
         self.mwr_addresses = []
+        self.posted_limit = None
 
     def posted(self, h, payload):
         self.mwr_addresses.append(h["address"])
         super().posted(h, payload)
+        if self.posted_limit is not None and len(self.mwr_addresses) >= self.posted_limit:
+            self.p_ready_rate = 0.0
 
 
 def full_beats(tb, address, beats, size, burst):
@@ -83,3 +86,46 @@ async def test_wrap_page_end(dut):
     await tb.drain_all()
     tb.compare_memory()
     tb.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="us")
+async def test_drain_b_held(dut):
+    """B held by BREADY at the drain: only the B already on the channel keeps OKAY."""
+    tb = CaptureTb(dut, seed=307, bad_rate=0.0, duplicate_rate=0.0)
+    await tb.start()
+
+    # every MWr handed over, then two handed over and four held at P
+    for posted_limit in (None, 2):
+        tb.b_sink.pause = True
+        start = len(tb.b_log)
+        tb.mwr_addresses = []
+        tb.posted_limit = posted_limit
+        for n in range(6):
+            address = MEM32 + 0xC_0000 + 0x1000 * n
+            tb.write(address, tb.random_write_beats(address, 1, 6, 1), n)
+        await tb.cycles(200)
+        tb.check(int(dut.s_axi_bvalid.value) == 1, "no B on the channel before the drain")
+        presented = int(dut.s_axi_bid.value)
+
+        # containment: every B not yet on the channel turns SLVERR
+        for ident, queue in tb.expected_b.items():
+            for k, write in enumerate(queue):
+                if not (ident == presented and k == 0):
+                    write["resp"] = SLVERR
+        for write in tb.write_queue:
+            write["resp"] = SLVERR
+        tb.model.drain = True
+        tb.reference.clear()
+        dut.drain_drain.value = 1
+        await tb.cycles(20 + tb.rng.randint(0, 40))
+        tb.b_sink.pause = False
+        await tb.drain_all()
+        answers = tb.b_log[start:]
+        dut._log.info("%d MWr sent, B %s", len(tb.mwr_addresses), [(b["id"], b["resp"]) for b in answers])
+        tb.check(len(answers) == 6, f"{len(answers)} of 6 B")
+        tb.check([b["resp"] for b in answers].count(OKAY) == 1, "OKAY for a B first presented in the drain")
+        tb.p_ready_rate = 1.0
+        tb.posted_limit = None
+        await leave_drain(tb)
+    tb.finish()
+
