@@ -222,6 +222,12 @@ UR, or in CRS after the programmed number of retries, returns all-ones with
 OKAY. A read that times out or is answered during containment returns SLVERR
 and all-ones data. Every request gets exactly one response, within the
 programmed completion timeout plus 64 cycles when RREADY and BREADY are high.
+A write's bound is counted from its AW handshake and grows by one cycle for
+every cycle before its last W handshake in which WVALID is low, because its
+deadline is paused in those cycles (see the specification, Completion timeout
+and tags). A write whose W data the host holds back is answered after its
+last W beat, with OKAY when nothing else failed, and never triggers
+containment.
 
 Where requests meet
 -------------------

@@ -473,14 +473,30 @@ length, lower address or byte count does not fit the new request, and is taken
 as data of the new request when it fits. The eight tags for I/O and
 configuration requests are picked from a bitmap and can be reused at once.
 
-Every accepted AW also has a deadline that runs until its B. It is set at
+Every accepted AW also has a deadline that runs until its B. It starts at
 the AW handshake and counts the write's own W beats plus the W beats still
 owed to earlier writes at that moment, because the drain takes those first.
 An AW is held while 64 or more beats are owed, so a deadline counts at most
-319 beats. A write whose data cannot be taken, because the device withholds
-posted credits and the P queue is full, is covered by it. The head of the P queue in ``lrc_tx_tl`` has a
-progress timer with the same period. Expiry of either triggers containment,
-and the drain then takes the blocked W data and answers the write.
+319 beats. With N beats counted, the deadline is the AW handshake plus the
+timeout, less 2 x N - 24 cycles when N is above 12.
+
+AXI sets no limit between an AW and its W data, so the deadline is paused
+while the host holds the data back. Every cycle after the AW handshake and
+before the write's last W handshake in which WVALID is low moves the deadline
+one cycle later. A cycle in which the host offers a beat and the block does
+not take it is not a pause. If the block still holds the write's data three
+cycles before its deadline, the deadline is fixed at that point, and WVALID
+low in the last three cycles no longer counts.
+
+A write whose data cannot be taken, because the device withholds posted
+credits and the P queue is full, expires at its deadline. The head of the P
+queue in ``lrc_tx_tl`` has a progress timer with the same period. Expiry of
+either triggers containment, and the drain then takes the blocked W data and
+answers the write. Its B leaves within the timeout plus 64 cycles plus its
+paused cycles, counted from the AW handshake, while BREADY is high. A write
+whose host never offers its W data never expires and is never answered,
+because AXI forbids a B before the last W beat. The drain then waits for that
+data before it can end.
 
 Errors
 ------

@@ -13,7 +13,9 @@ Source files are listed in ``rtl/outbound/outbound.f``:
   configuration arbiter.
 - ``lrc_axi_out_read.sv``: AR pacing, read command, piece register, issue.
 - ``lrc_axi_out_piece.sv``: the parameters of one read piece.
-- ``lrc_axi_out_write.sv``: write tickets, W chunks and posted runs.
+- ``lrc_axi_out_write.sv``: AW decode, W chunks and posted runs.
+- ``lrc_axi_out_ticket.sv``: write tickets held until their W data is in, and
+  their paused deadlines.
 - ``lrc_axi_out_decode.sv``: request register, window match, translation and
   ECAM route, shared by AR and AW, and the burst shape of an AR.
 - ``lrc_axi_out_park.sv``: the park of I/O and configuration writes.
@@ -76,8 +78,10 @@ Ports
      - one ``read_ticket_t`` per AR, in AR order
    * - ``write_ticket_valid``, ``write_ticket_ready``, ``write_ticket_id``, ``write_ticket_time``, ``write_ticket_beats``
      - out/in
-     - one ticket per AW, in AW order, with the cycle of its handshake and the W beats
-       the drain may have to take up to its own last beat
+     - one ticket per AW, in AW order, once its last W beat is taken or its
+       deadline is three cycles away. It carries the cycle of the AW handshake
+       plus the cycles paused so far, and the W beats the drain may have to
+       take up to its own last beat
    * - ``write_done_valid``, ``write_done_ready``, ``write_done``
      - out/in
      - one ``write_done_t`` per AW once its W data is consumed
@@ -275,16 +279,38 @@ of the request register, and translation and route are computed from the match
 register. The AW then waits as the active command until its W data has
 arrived.
 
-The write ticket is written into a two-entry ticket register at the AW
-handshake and leaves from there, so lrc_tag_tracker holds the write's
-deadline while the AW still waits behind an earlier burst. An AW becomes the
-active command only after its ticket has left, so its done event never
-overtakes the ticket. The drain takes W beats in AW order, so a write is
+Each AW gets a ticket entry at its handshake, in a queue of four
+(``lrc_axi_out_ticket``). The drain takes W beats in AW order, so a write is
 answered only after the beats still owed to earlier AWs. The ticket's beat
 count is therefore the write's own beats plus the beats owed ahead of it at
 the handshake, and lrc_tag_tracker budgets two cycles of drain for each. A
 counter keeps the beats owed (added at each AW, less one at each W beat
 taken).
+
+The host may offer W data as late as it likes, so a write's deadline must not
+run while the host holds its data back. The entry keeps the write's deadline
+and its time stamp, which starts as the handshake cycle. In every cycle in
+which the write still has W beats to take and WVALID is low, the stamp and
+the deadline both move one cycle later. A cycle in which the host offers a
+beat that the unit refuses is counted, so a write held by withheld posted
+credits or a full park still expires. The ticket leaves for lrc_tag_tracker
+when the last W beat is taken, and from then on the deadline runs in plain
+cycles there. The stamp carries the pauses, so the tracker's deadline is the
+same one.
+
+A write whose data the unit still holds when its deadline is three cycles
+away is sent then, together with every ticket ahead of it, because its done
+event cannot come and only the tracker can report it. The three cycles are
+the tracker's path from a ticket to its expiry flag, so such a write is
+reported in the same cycle as one whose ticket was already there. A pause in
+those last three cycles is not counted. The local deadline is worked out with
+the budget of lrc_tag_write, from the timeout in ``settings``, so the two
+agree.
+
+An AW enters the active command as soon as the command is free, before its
+ticket has left. Its done event can therefore reach lrc_tag_tracker before
+its ticket when every write slot there is taken. lrc_tag_write takes a done
+event only while a ticket waits for it, so the event waits on the port.
 
 AW is held while 64 or more beats are owed, so a ticket counts at most 319
 beats. Each counted beat moves the deadline two cycles earlier while the
@@ -433,6 +459,13 @@ with and without DW gaps.
        page end, entered at every beat past the base. The MWr addresses must
        follow the AXI wrap rule, and the MRd of the same WRAP read must cover
        the region from the start address.
+   * - ``test_late_w_data``
+     - at a timeout of 1,024, a write whose W beat comes 3,000 cycles after
+       AW and a 16-beat write that stops for 3,000 cycles after four beats,
+       with a write accepted behind it. All get OKAY, with no
+       ``write_stalled`` and no timeout report. Then a write of 1 or 16 beats
+       with W 700 or 500 cycles late and posted credits withheld must be
+       reported between its paused deadline and four cycles after it
    * - ``test_drain_b_held``
      - six writes with BREADY low, all MWr handed over or two handed over and
        four held, then the drain. Only the B on the channel keeps OKAY, and

@@ -602,6 +602,11 @@ lrc_tx_tl after its done event. A B already in the register keeps its
 response. With the drain registered at the input, that is every B loaded from
 the second cycle of the drain on.
 
+A ticket arrives only once the write's W data is in (or three cycles before its
+deadline, see Timeouts), so a done event can come first when every slot is
+taken. A done event is taken only while a slot waits for one, so it waits for
+its ticket.
+
 The pick runs in two registered steps over the 32 slots: the candidates (live,
 first of their ID, ready), then the one candidate with no older candidate in
 its age row. The answered slot is masked out of both steps, and its successor
@@ -775,13 +780,20 @@ No stage is added on the path from a release to RVALID, and the walk's first
 tag still reaches its timeout port in d + 3. Only the planner's own timeouts
 reach the table a cycle later than the decision.
 
-A write of AWLEN + 1 beats expires at the earlier of
+A write ticket counts its own beats and the W beats still owed to earlier
+writes at its AW handshake. It expires at the earlier of
 
-  acceptance + timeout, and
-  acceptance + timeout + 64 - 24 - 16 - 2 x beats,
+  stamp + timeout, and
+  stamp + timeout + 64 - 24 - 16 - 2 x beats,
 
-that is, at the timeout unless the drain of its own W beats would not fit
-after it. The margin of 24 covers the acceptance and answer pipelines twice.
+that is, at the timeout unless the drain of its W beats would not fit after
+it. The margin of 24 covers the acceptance and answer pipelines twice. The
+stamp is the AW handshake plus every cycle before the last W handshake in
+which the host offered no W beat. lrc_axi_out keeps the ticket until the last
+W beat is taken and moves the stamp on in those cycles, so a host that is
+late with its W data never reaches a deadline. A write whose data lrc_axi_out
+still holds is sent three cycles before its deadline, so that it expires here
+on time.
 
 A write that expires before its W data could leave is answered by the drain,
 so its deadline leaves room for containment and for the W beats the drain must
@@ -812,10 +824,8 @@ write of full beats expires 104 cycles before the timeout, and a write of up
 to 12 beats at the timeout. A one-beat read expires 9 cycles before the
 timeout and a 256-beat read 264 cycles before it.
 
-Only the write that holds the W path has a ticket. Up to two later AWs wait in
-the decode registers of lrc_axi_out without one, and the drain takes their W
-beats after those of the stalled write. Their own length is therefore not in
-the deadline that starts the drain (see Decisions and limits).
+Writes accepted behind a stalled burst have their own deadlines, and each
+counts the beats of the stalled burst that the drain must take first.
 
 An expired write is reported before it is answered. One expired slot is
 reported per cycle, lowest slot number first, and it can be answered from the
@@ -846,7 +856,8 @@ compare ``quarantine_count`` against its own limit.
 A write whose W data cannot leave (posted credits withheld) is reported at its
 deadline and answered with SLVERR once ``drain`` is set. Because its done event
 has not come, the report also raises ``write_stalled``, which triggers
-containment in lrc_err.
+containment in lrc_err. A write whose host holds its W data back does not
+expire, because lrc_axi_out keeps its ticket and pauses its deadline.
 
 A parked write that has no tag at its deadline (every non-posted tag is
 quarantined, or the NP interface is held) has not reached the link. It is
@@ -999,14 +1010,10 @@ Decisions and limits
   can leave in either order.
 - The answered write's successor link, decoded and compared against the age
   rows, is the longest path of the B pick.
-- A write deadline counts only the W beats of its own burst. An AW that waits
-  in the decode registers of lrc_axi_out behind a stalled burst has no ticket
-  yet, and the drain takes the rest of the stalled burst before its beats. If
-  it is much longer than the stalled burst and was accepted soon after it, its
-  B can come later than the timeout plus 64 cycles. This follows from the
-  budget above and is not covered by a test. Sending the ticket from the AW
-  register, with the W beats still owed ahead of it added to its budget,
-  would close it.
+- A write's deadline is paused only by WVALID low, not by which write the
+  host would offer next. A write accepted behind another whose data the
+  host holds back is paused with it, and a write behind data that the unit
+  refuses is not.
 - The release lookahead keeps 16 reports. A backlog of more queued
   completions (lrc_order holding them behind posted writes while more arrive)
   drops the newer reports, and their releases take the late path, one cycle

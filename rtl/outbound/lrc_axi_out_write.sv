@@ -91,53 +91,42 @@ module lrc_axi_out_write
   // ===========================================================================
   // WRITE TICKETS
   // ===========================================================================
-  // The ticket leaves from the AW register, so a write's deadline runs in
-  // lrc_tag_tracker while it still waits behind an earlier burst. Its beat
-  // count also holds the W beats still owed to earlier AWs, because the
-  // drain takes those first. AW waits while OWED_LIMIT or more beats are
-  // owed, so that a healthy queue does not reach its shortened deadline at
-  // small timeouts.
-  typedef struct packed {
-    axi_id_t     id;
-    logic [31:0] time_stamp;
-    logic [8:0]  beats;
-  } write_ticket_t;
+  // A ticket waits here until the write's last W beat is taken, and its time
+  // stamp moves on in every cycle in which the host offers no W beat, so a
+  // host that is late with W data never runs out a deadline. The beat count
+  // also holds the W beats still owed to earlier AWs, because the drain takes
+  // those first. AW waits while OWED_LIMIT or more beats are owed, so that a
+  // healthy queue does not reach its shortened deadline at small timeouts.
+  logic [ 8:0] ticket_in_beats;
+  logic        ticket_held;
+  logic [ 9:0] owed;  // W beats of accepted AWs not yet taken
+  logic [ 9:0] owed_next;
+  logic        w_take;
+  logic        w_last;
+  logic [31:0] timeout_cycles;
 
-  write_ticket_t       ticket_in;
-  write_ticket_t       ticket_out;
-  logic                ticket_take;
-  logic          [9:0] owed;  // W beats of accepted AWs not yet taken
-  logic          [9:0] owed_next;
-  logic          [1:0] ticketed;  // AWs in the decode stage whose ticket has left
-  logic                w_take;
+  assign ticket_in_beats = {1'b0, s_axi_req.aw.len} + 9'(owed) + 9'd1;
+  assign timeout_cycles  = (settings.cpl_timeout_cycles == '0) ? DEFAULT_TIMEOUT
+                                                               : settings.cpl_timeout_cycles;
 
-  assign ticket_in.id         = ID_BITS'(s_axi_req.aw.id);
-  assign ticket_in.time_stamp = now;
-  assign ticket_in.beats      = {1'b0, s_axi_req.aw.len} + 9'(owed) + 9'd1;
-
-  lrc_fifo #(
-      .T    (write_ticket_t),
-      .DEPTH(2)
-  ) u_ticket (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (aw_take),
-      .in_ready (ticket_room),
-      .in_data  (ticket_in),
-      .out_valid(ticket_valid),
-      .out_ready(ticket_ready),
-      .out_data (ticket_out),
-      // verilator lint_off PINCONNECTEMPTY
-      // the fill level is not needed
-      .count    ()
-      // verilator lint_on PINCONNECTEMPTY
+  lrc_axi_out_ticket u_ticket (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .timeout_cycles(timeout_cycles),
+      .now           (now),
+      .in_valid      (aw_take),
+      .in_ready      (ticket_room),
+      .in_id         (ID_BITS'(s_axi_req.aw.id)),
+      .in_beats      (ticket_in_beats),
+      .host_idle     (!s_axi_req.w_valid),
+      .w_done        (w_take && w_last),
+      .ticket_valid  (ticket_valid),
+      .ticket_ready  (ticket_ready),
+      .ticket_id     (ticket_id),
+      .ticket_time   (ticket_time),
+      .ticket_beats  (ticket_beats),
+      .held          (ticket_held)
   );
-
-  assign ticket_take  = ticket_valid && ticket_ready;
-  assign ticket_id    = ticket_out.id;
-  assign ticket_time  = ticket_out.time_stamp;
-  assign ticket_beats = ticket_out.beats;
 
   always_comb begin
     owed_next = owed;
@@ -151,13 +140,11 @@ module lrc_axi_out_write
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed     <= '0;
-      owed_ok  <= 1'b0;
-      ticketed <= '0;
+      owed    <= '0;
+      owed_ok <= 1'b0;
     end else begin
-      owed     <= owed_next;
-      owed_ok  <= owed_next < 10'(OWED_LIMIT);
-      ticketed <= ticketed + 2'(ticket_take) - 2'(dec_advance);
+      owed    <= owed_next;
+      owed_ok <= owed_next < 10'(OWED_LIMIT);
     end
   end
 
@@ -177,9 +164,7 @@ module lrc_axi_out_write
   tlp_hdr_t        cmd_np_header;
   logic     [ 3:0] cmd_dw_lane;
 
-  // An AW becomes the active command only once its ticket has left, so its
-  // done event never overtakes the ticket.
-  assign dec_ready   = (!cmd_valid || cmd_finish) && ticketed != '0;
+  assign dec_ready   = !cmd_valid || cmd_finish;
   assign dec_advance = dec_valid && dec_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -219,7 +204,6 @@ module lrc_axi_out_write
   logic                                    wrap_top;  // the beat ends the wrap region
   logic        [                      1:0] chunk_lines_log;
   logic                                    chunk_open;
-  logic                                    w_last;
   logic                                    chunk_end;
   logic                                    marker_needed;
   logic                                    marker_sent;
@@ -673,7 +657,7 @@ module lrc_axi_out_write
     end
   end
 
-  assign busy = decode_busy || ticket_valid || cmd_valid || fill_valid || emit_valid || done_valid;
+  assign busy = decode_busy || ticket_held || cmd_valid || fill_valid || emit_valid || done_valid;
 
   // ===========================================================================
   // ASSERTIONS
@@ -692,9 +676,6 @@ module lrc_axi_out_write
       p_valid && !p_ready |=> p_valid && $stable(
       p_tlp
   ));
-
-  // a ticket is never counted for an AW that is not in the decode stage
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ticketed <= 2'd2);
 
   // every W beat taken is owed to an accepted AW
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) w_take |-> owed != '0);

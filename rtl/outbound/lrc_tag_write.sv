@@ -145,6 +145,8 @@ module lrc_tag_write
   // DONE EVENTS AND PARKED TAGS
   // ===========================================================================
   // Done events follow AW order, so the slots wait for them in a queue.
+  // lrc_axi_out sends a ticket only once its W data is in, so with every slot
+  // taken a done event can arrive first, and it waits here for its ticket.
   logic  order_valid;
   slot_t done_slot;
   logic  done_take;
@@ -471,9 +473,6 @@ module lrc_tag_write
   ) && $stable(
       b_resp
   ));
-
-  // a write finishes its W only after its ticket
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done_valid |-> order_valid);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(first));
 

@@ -3,6 +3,7 @@ lrc_axi_out_window.sv
 lrc_axi_out_decode.sv
 lrc_axi_out_piece.sv
 lrc_axi_out_read.sv
+lrc_axi_out_ticket.sv
 lrc_axi_out_write.sv
 lrc_axi_out_park.sv
 lrc_axi_out.sv

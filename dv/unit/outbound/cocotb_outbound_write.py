@@ -1,10 +1,12 @@
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotbext.axi.axi_channels import AxiAWTransaction, AxiWTransaction
 
 from unit.outbound.outbound_env import OKAY, SLVERR, Tb, beat_addresses, leave_drain
 
 MEM32 = 0x4000_0000
 TARGET32 = 0x8000_0000
+TIMEOUT = 1024  # the register's floor
 
 
 class CaptureTb(Tb):
@@ -20,6 +22,48 @@ class CaptureTb(Tb):
         super().posted(h, payload)
         if self.posted_limit is not None and len(self.mwr_addresses) >= self.posted_limit:
             self.p_ready_rate = 0.0
+
+
+class WriteWatch:
+    """Cycle numbers of AW and last W handshakes, WVALID-low cycles and write_stalled, on one count."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.aw = []
+        self.w_last = []
+        self.w_idle = []
+        self.stalls = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
+                self.aw.append(self.cycle)
+            if int(dut.s_axi_wvalid.value) and int(dut.s_axi_wready.value) and int(dut.s_axi_wlast.value):
+                self.w_last.append(self.cycle)
+            if not int(dut.s_axi_wvalid.value):
+                self.w_idle.append(self.cycle)
+            if int(dut.u_tag_tracker.write_stalled.value):
+                self.stalls.append(self.cycle)
+
+    def paused(self, start, end):
+        """WVALID-low cycles strictly between start and end."""
+        return sum(1 for c in self.w_idle if start < c < end)
+
+
+def send_aw(tb, address, beats, ident, size=6, burst=1):
+    tb.aw_source.send_nowait(AxiAWTransaction(awid=ident, awaddr=address, awlen=beats - 1, awsize=size,
+                                              awburst=burst))
+
+
+def send_w(tb, beats, ends=True):
+    for n, (data, strobe) in enumerate(beats):
+        last = ends and n == len(beats) - 1
+        tb.w_source.send_nowait(AxiWTransaction(wdata=data, wstrb=strobe, wlast=int(last)))
 
 
 def full_beats(tb, address, beats, size, burst):
@@ -88,6 +132,80 @@ async def test_wrap_page_end(dut):
     tb.finish()
 
 
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_late_w_data(dut):
+    """W data the host offers long after AW is waited for: no deadline, no containment, B OKAY."""
+    tb = Tb(dut, seed=303, timeout=TIMEOUT, bad_rate=0.0, duplicate_rate=0.0)
+    await tb.start()
+    watch = WriteWatch(dut)
+
+    # one 64-byte write, its W beat 3,000 cycles after AW
+    address = MEM32 + 0x8_0000
+    send_aw(tb, address, 1, 0)
+    await tb.cycles(3000)
+    send_w(tb, tb.random_write_beats(address, 1, 6, 1))
+    await tb.drain_all(TIMEOUT)
+
+    # a 16-beat write that stops after four beats, with a one-beat write accepted behind it
+    address = MEM32 + 0x9_0000
+    beats = tb.random_write_beats(address, 16, 6, 1)
+    send_aw(tb, address, 16, 1)
+    send_aw(tb, address + 0x1000, 1, 2)
+    send_w(tb, beats[:4], ends=False)
+    await tb.cycles(3000)
+    send_w(tb, beats[4:])
+    send_w(tb, tb.random_write_beats(address + 0x1000, 1, 6, 1))
+    await tb.drain_all(TIMEOUT)
+
+    tb.check(len(tb.b_log) == 3, f"{len(tb.b_log)} of 3 B")
+    tb.check(all(b["resp"] == OKAY for b in tb.b_log), f"B {[b['resp'] for b in tb.b_log]}")
+    tb.check(not watch.stalls, f"write_stalled at cycles {watch.stalls[:4]}")
+    tb.check(tb.timeouts_seen == 0, f"{tb.timeouts_seen} timeout reports")
+
+    # late W, then posted credits withheld: the deadline is AW + timeout + the WVALID-low cycles
+    for beats_count, late in ((1, 700), (16, 500)):
+        tb.p_ready_rate = 0.0
+        address = MEM32 + 0xA_0000 + 0x1000 * beats_count
+        aws = len(watch.aw)
+        stalls = len(watch.stalls)
+        send_aw(tb, address, beats_count, 3)
+        await tb.cycles(late)
+        send_w(tb, tb.random_write_beats(address, beats_count, 6, 1))
+        for _ in range(2 * TIMEOUT):
+            await RisingEdge(dut.clk)
+            if len(watch.stalls) > stalls:
+                break
+        tb.check(len(watch.stalls) > stalls, f"{beats_count} beats: no stalled write reported")
+        if len(watch.stalls) > stalls:
+            accepted = watch.aw[aws]
+            stalled = watch.stalls[stalls]
+            done = [c for c in watch.w_last if c > accepted]
+            paused = watch.paused(accepted, done[0] if done else stalled)
+            deadline = accepted + TIMEOUT + min(0, 24 - 2 * beats_count) + paused
+            dut._log.info("%d beats, W %d cycles late: %d paused, stall %d cycles after the deadline",
+                          beats_count, late, paused, stalled - deadline)
+            tb.check(paused >= late - 2, f"{beats_count} beats: {paused} paused cycles for a {late}-cycle delay")
+            tb.check(deadline <= stalled <= deadline + 4,
+                     f"{beats_count} beats: stall {stalled - deadline} cycles after the deadline")
+        # containment as lrc_err would raise it
+        await tb.cycles(16)
+        for queue in list(tb.expected_b.values()):
+            for write in queue:
+                write["resp"] = SLVERR
+        for write in tb.write_queue:
+            write["resp"] = SLVERR
+        tb.model.drain = True
+        tb.reference.clear()
+        dut.drain_drain.value = 1
+        await tb.drain_all(2 * TIMEOUT)
+        answer = tb.b_log[-1]
+        tb.check(answer["resp"] == SLVERR, f"{beats_count} beats: B resp {answer['resp']}")
+        tb.check(answer["cycle"] - answer["start"] <= TIMEOUT + 64 + late,
+                 f"{beats_count} beats: B after {answer['cycle'] - answer['start']} cycles")
+        await leave_drain(tb)
+    tb.finish()
+
+
 @cocotb.test(timeout_time=60, timeout_unit="us")
 async def test_drain_b_held(dut):
     """B held by BREADY at the drain: only the B already on the channel keeps OKAY."""
@@ -128,4 +246,3 @@ async def test_drain_b_held(dut):
         tb.posted_limit = None
         await leave_drain(tb)
     tb.finish()
-
