@@ -171,9 +171,12 @@ module lrc_id_order
         older[s] <= '0;
       end
     end else begin
+      // An expired slot stays expired, so a slot held past its deadline by
+      // 2^31 cycles or more does not see the compare turn back.
       for (int s = 0; s < SLOTS; s++) begin
         expired[s] <= live[s] && !(out_valid && out_slot == slot_t'(s)) &&
-            !(pending_valid && pending_slot == slot_t'(s)) && $signed(now - deadline[s]) >= 0;
+            !(pending_valid && pending_slot == slot_t'(s)) &&
+            (expired[s] || $signed(now - deadline[s]) >= 0);
       end
 
       // leave
@@ -227,6 +230,9 @@ module lrc_id_order
   );
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(match));
+
+  // the deadline compare is a sign test, so no budget may reach 2^31
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) accept |-> !in_budget[31]);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> fill_ready);
 
