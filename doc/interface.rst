@@ -235,6 +235,11 @@ programmed completion timeout plus 64 cycles when RREADY and BREADY are high.
 The bound uses the timeout in force at the request's handshake. A request can
 also wait for an older request of its ID and is then answered within that
 request's bound.
+A write's bound is counted from its AW handshake and grows by one cycle for
+every cycle before its last W handshake in which WVALID is low, because its
+deadline is paused in those cycles. A write whose W data the host holds back is answered after its
+last W beat, with OKAY when nothing else failed, and never triggers
+containment.
 
 Where requests meet
 -------------------
@@ -284,7 +289,11 @@ Where requests meet
        trigger, and every new one, gets SLVERR (all-ones data). A request
        accepted during containment gets SLVERR, a miss included. Received TLPs
        not yet released are dropped. Manager bursts already started finish
-       with WSTRB zero.
+       with WSTRB zero. A B keeps its response only when BVALID is high by
+       the cycle after the drain starts (the cycle in which
+       ``link_disable_req`` rises for containment or a link-down drain).
+       Every B first presented later is SLVERR, also for a posted write whose
+       MWr had already left.
    * - Release or link-down reset against outstanding requests
      - The link-facing state is reset only after every request is answered
        and accepted, the manager is idle, and the link is down.

@@ -145,6 +145,8 @@ module lrc_tag_write
   // DONE EVENTS AND PARKED TAGS
   // ===========================================================================
   // Done events follow AW order, so the slots wait for them in a queue.
+  // lrc_axi_out sends a ticket only once its W data is in, so with every slot
+  // taken a done event can arrive first, and it waits here for its ticket.
   logic  order_valid;
   slot_t done_slot;
   logic  done_take;
@@ -339,6 +341,9 @@ module lrc_tag_write
   assign consume_tag = tag[answer_slot];
   assign timeout_tag = tag[answer_slot];
 
+  // A B loaded in a drain is SLVERR whatever its done event said, because the
+  // drain discards posted writes still queued behind it. Only a B already on
+  // the channel keeps its response.
   always_comb begin
     answer_resp   = resp[answer_slot];
     consume_valid = 1'b0;
@@ -353,6 +358,9 @@ module lrc_tag_write
         timeout_valid = answer;
         answer_resp   = AXI_RESP_SLVERR;
       end
+    end
+    if (drain.drain) begin
+      answer_resp = AXI_RESP_SLVERR;
     end
   end
 
@@ -465,9 +473,6 @@ module lrc_tag_write
   ) && $stable(
       b_resp
   ));
-
-  // a write finishes its W only after its ticket
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) done_valid |-> order_valid);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(first));
 
