@@ -367,9 +367,29 @@ pop from lrc_order only reaches flops here. The posted head is held back from
 lrc_order when the FIFO is full, or when one entry is left and a write waits
 in that register. The header credit of a pop returns in the cycle of the pop.
 
-A TLP with a good verdict counts against the credits received. One that would
-exceed the allocated header or data credits of its class is dropped as
-``ERR_RX_OVERFLOW``, and its credits are returned at once.
+Receiver overflow
+~~~~~~~~~~~~~~~~~
+
+Every TLP with a good verdict counts in the credits received of its class,
+whatever happens to it afterwards. This is the base specification's rule for
+CREDITS_RECEIVED, and it keeps our counters in step with the device's
+CREDITS_CONSUMED. Every dropped TLP also has its credits returned to the
+allocated count, two cycles after it was counted, so received can be ahead
+of allocated for those two cycles.
+
+The check therefore reads the room left as a signed value, as the base
+specification's receiver overflow rule does. A TLP overflows when
+``(allocated - (received + need)) mod 2^n`` is at least ``2^(n-1)``, with n
+of 8 for headers and 12 for data. The data check applies only to a TLP that
+carries data. When two TLPs of a class end in one beat, the second is checked
+behind the first, also when the first overflows. A TLP that overflows is
+dropped as ``ERR_RX_OVERFLOW``, and the TLPs after it are checked in the
+usual way, so traffic continues once credits come back.
+
+The signed reading is exact while the room stays inside half of the field.
+The room is at most the advertised credits, and it falls below zero only by
+the credits of TLPs dropped in the two cycles before, at most four headers
+and about 270 data credits.
 
 Errors
 ------
@@ -530,6 +550,11 @@ exceeds them on purpose. The tests are:
 - the malformed, unsupported, poisoned, ECRC and message cases, and Bus
   Master Enable clear;
 - a receiver overflow past the posted header credits;
+- 300 short writes and then long writes sent regardless of the posted header
+  and data credits, and 400 reads and I/O writes regardless of the NP
+  credits, with the consumers held in random stretches. Every TLP that the
+  credits seen by the device covered must arrive once and in order, every
+  missing one must be a receiver overflow, and all credits must come back;
 - the four-cycle completion latency;
 - drain and ``link_reset`` in mid-traffic, then traffic again;
 - expected completions beyond the completion ring's space;

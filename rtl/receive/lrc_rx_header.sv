@@ -131,21 +131,29 @@ module lrc_rx_header
   // ===========================================================================
   // CREDIT CHECKS
   // ===========================================================================
-  // Each TLP is checked against the room left by the ones ahead of it in the
-  // beat, so the rooms are formed once and the beat's own needs added up.
-  logic [7:0] p_hdr_received;
-  logic [11:0] p_data_received;
-  logic [7:0] np_hdr_received;
-  logic [11:0] np_data_received;
-  logic [7:0] p_hdr_room;
-  logic [11:0] p_data_room;
-  logic [7:0] np_hdr_room;
-  logic [11:0] np_data_room;
+  // Every TLP with a good verdict counts as received, a dropped one too, so the
+  // counters keep step with the transmitter's. The credits of a dropped TLP
+  // come back two cycles later, and until then received is ahead of allocated.
+  // The room left is therefore read as a signed value (the base
+  // specification's receiver overflow rule), and a TLP overflows when it
+  // would leave it negative. Each TLP is checked behind the ones ahead of it
+  // in the beat.
+  localparam int unsigned HDR_CREDIT_BITS = 8;
+  localparam int unsigned DATA_CREDIT_BITS = 12;
+
+  logic [HDR_CREDIT_BITS-1:0] p_hdr_received;
+  logic [DATA_CREDIT_BITS-1:0] p_data_received;
+  logic [HDR_CREDIT_BITS-1:0] np_hdr_received;
+  logic [DATA_CREDIT_BITS-1:0] np_data_received;
+  logic [HDR_CREDIT_BITS-1:0] p_hdr_room;
+  logic [DATA_CREDIT_BITS-1:0] p_data_room;
+  logic [HDR_CREDIT_BITS-1:0] np_hdr_room;
+  logic [DATA_CREDIT_BITS-1:0] np_data_room;
   logic [SEGMENTS-1:0] seg_credit_overflow;
-  logic [7:0] p_hdr_taken;
-  logic [11:0] p_data_taken;
-  logic [7:0] np_hdr_taken;
-  logic [11:0] np_data_taken;
+  logic [HDR_CREDIT_BITS-1:0] p_hdr_taken;
+  logic [DATA_CREDIT_BITS-1:0] p_data_taken;
+  logic [HDR_CREDIT_BITS-1:0] np_hdr_taken;
+  logic [DATA_CREDIT_BITS-1:0] np_data_taken;
 
   assign p_hdr_room   = p_hdr_alloc - p_hdr_received;
   assign p_data_room  = p_data_alloc - p_data_received;
@@ -158,21 +166,27 @@ module lrc_rx_header
     np_hdr_taken  = '0;
     np_data_taken = '0;
     for (int seg = 0; seg < SEGMENTS; seg++) begin
-      logic [11:0] data_need;
-      data_need = 12'(seg_check[seg].data_credits);
+      logic [DATA_CREDIT_BITS-1:0] data_need;
+      logic [ HDR_CREDIT_BITS-1:0] hdr_left;
+      logic [DATA_CREDIT_BITS-1:0] data_left;
+      data_need = DATA_CREDIT_BITS'(seg_check[seg].data_credits);
+      hdr_left = '0;
+      data_left = '0;
       seg_credit_overflow[seg] = 1'b0;
       if (seg_good[seg] && seg_check[seg].fc_class == FC_P) begin
-        seg_credit_overflow[seg] = p_hdr_room == p_hdr_taken ||
-            data_need > 12'(p_data_room - p_data_taken);
         p_hdr_taken = p_hdr_taken + 1'b1;
         p_data_taken = p_data_taken + data_need;
+        hdr_left = p_hdr_room - p_hdr_taken;
+        data_left = p_data_room - p_data_taken;
       end
       if (seg_good[seg] && seg_check[seg].fc_class == FC_NP) begin
-        seg_credit_overflow[seg] = np_hdr_room == np_hdr_taken ||
-            data_need > 12'(np_data_room - np_data_taken);
         np_hdr_taken = np_hdr_taken + 1'b1;
         np_data_taken = np_data_taken + data_need;
+        hdr_left = np_hdr_room - np_hdr_taken;
+        data_left = np_data_room - np_data_taken;
       end
+      seg_credit_overflow[seg] = hdr_left[HDR_CREDIT_BITS-1] ||
+          (data_need != '0 && data_left[DATA_CREDIT_BITS-1]);
     end
   end
 

@@ -5,16 +5,15 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from rx_model import (credits_needed, Tlp, Packet, Settings, pack, expect_all, GOOD, BAD, DUPLICATE, NULLIFIED,
                       MRD32, MRD64, MWR32, MWR64, CPLD, CPL, MSG_LOCAL, MSG_ROOT, IORD, IOWR,
                       CFGRD0, CFGWR0, MRDLK32, UNKNOWN_TYPE, P_HDR, P_DATA, NP_HDR, NP_DATA,
                       ERR_RX_OVERFLOW, ERR_MALFORMED, FETCHADD32, SWAP32, CAS32, classify,
-                      error_reports)
+                      error_reports, DEFAULT_CONFIG, REDUCED_CONFIG, advertised_credits)
 
 RING_DWS = 8192
-PTR_MASK = (1 << 14) - 1
 WATCHDOG = 40000
 DL_RX_STAGE = 1  # the testbench register that stands in for the lrc_dl_rx check stage
 
@@ -29,6 +28,12 @@ class RxBench:
         self.dut = dut
         self.settings = settings
         self.rng = rng
+        self.config = REDUCED_CONFIG if int(dut.REDUCED.value) else DEFAULT_CONFIG
+        self.initial = advertised_credits(self.config)
+        # both rings have the same size in each configuration, and a ring position wraps at twice it
+        assert self.config.posted_ring_bytes == self.config.cpl_ring_bytes
+        self.ring_dws = self.config.posted_ring_bytes // 4
+        self.ptr_mask = 2 * self.ring_dws - 1
         self.expected_tags = set(expected_tags)
         self.ready_p = {"write": write_ready_p, "read": read_ready_p, "cpl": cpl_ready_p,
                         "reject": reject_ready_p}
@@ -47,6 +52,7 @@ class RxBench:
         self.read_enables = []
         self.consumed = [0, 0, 0, 0]
         self.next_posted_pos = 0
+        self.within = {}
         self.all_jobs = []
         self.events = []
         self.retired = 0
@@ -105,9 +111,16 @@ class RxBench:
                   value(dut.credit_np_data))
         for index, (limit, bits) in enumerate(zip(limits, (8, 12, 8, 12))):
             modulus = 1 << bits
-            if (limit - self.consumed[index] - need[index]) % modulus >= modulus // 2:
+            if need[index] and (limit - self.consumed[index] - need[index]) % modulus >= modulus // 2:
                 return False
         return True
+
+    def note_within(self, beat):
+        """Record for each packet starting in the beat whether the advertised credits covered it."""
+        taken = [0, 0, 0, 0]
+        for packet in beat.packets:
+            taken = [a + b for a, b in zip(taken, credits_needed(packet))]
+            self.within[id(packet)] = self.credits_allow(taken)
 
     async def send(self, beats, respect_credits=True):
         dut = self.dut
@@ -123,6 +136,7 @@ class RxBench:
                 waited += 1
                 assert waited < 5000, f"watchdog: no credits for {need} after {waited} cycles, " \
                     f"consumed {self.consumed}"
+            self.note_within(beat)
             self.consumed = [a + b for a, b in zip(self.consumed, need)]
             if not beat.valid:
                 self.idle_stream()
@@ -178,7 +192,7 @@ class RxBench:
                     assert job[2] == self.next_posted_pos, \
                         f"write at ring {job[2]:#x}, expected {self.next_posted_pos:#x} ({job}) " \
                         f"after {[(hex(a), n, hex(r)) for a, n, r, _, _ in self.all_jobs[-4:]]}"
-                self.next_posted_pos = (job[2] + job[1]) & PTR_MASK
+                self.next_posted_pos = (job[2] + job[1]) & self.ptr_mask
                 self.posted_jobs.append(job)
                 self.all_jobs.append(job)
                 self.events.append((self.cycle, "write", job[0]))
@@ -222,10 +236,10 @@ class RxBench:
         dut = self.dut
         prefix = "posted" if kind == "posted" else "cpl"
         dws = []
-        index = ring_pos % RING_DWS
+        index = ring_pos % self.ring_dws
         remaining = length
         while remaining:
-            line = (index // 16) % 512
+            line = index // 16
             await FallingEdge(dut.clk)
             getattr(dut, f"{prefix}_read_valid").value = 1
             getattr(dut, f"{prefix}_read_line").value = line
@@ -250,7 +264,7 @@ class RxBench:
             take = min(remaining, 16 - index % 16)
             for offset in range(take):
                 dws.append((data >> (32 * (index % 16 + offset))) & 0xFFFFFFFF)
-            index = (index + take) % RING_DWS
+            index = (index + take) % self.ring_dws
             remaining -= take
             await RisingEdge(dut.clk)
         return dws
@@ -266,7 +280,7 @@ class RxBench:
                 address, length, ring_pos, no_write, msi = jobs.popleft()
                 payload = [] if no_write else await self.read_lines(kind, ring_pos, length)
                 self.got["writes"].append((address, length, payload, no_write, msi))
-                self.posted_free = (ring_pos + length) & PTR_MASK
+                self.posted_free = (ring_pos + length) & self.ptr_mask
                 await FallingEdge(dut.clk)
                 dut.posted_free_ptr.value = self.posted_free
                 self.retire_due.append(self.cycle + self.rng.randint(1, 8))
@@ -275,7 +289,7 @@ class RxBench:
                 payload = await self.read_lines(kind, ring_pos, length) if length else []
                 self.got["cpls"].append((tag, payload, ep))
                 if length:
-                    self.cpl_free = (ring_pos + length) & PTR_MASK
+                    self.cpl_free = (ring_pos + length) & self.ptr_mask
                     await FallingEdge(dut.clk)
                     dut.cpl_free_ptr.value = self.cpl_free
 
@@ -306,13 +320,18 @@ class RxBench:
             assert any(entry == want for want in remaining), \
                 f"error log {entry[0]} {entry[1]:032x} unexpected or out of arrival order"
         if credits:
-            dut = self.dut
-            assert value(dut.credit_p_hdr) == (P_HDR + expect.p_hdr) % 256
-            assert value(dut.credit_p_data) == (P_DATA + expect.p_data) % 4096, \
-                (value(dut.credit_p_data), (P_DATA + expect.p_data) % 4096)
-            assert value(dut.credit_np_hdr) == (NP_HDR + expect.np_hdr) % 256
-            assert value(dut.credit_np_data) == (NP_DATA + expect.np_data) % 4096
-            assert value(dut.credit_cpl_inf) == 3
+            self.check_credits(expect)
+
+    def check_credits(self, expect):
+        """Every credit taken has come back: allocated is advertised plus all received."""
+        dut = self.dut
+        p_hdr, p_data, np_hdr, np_data = self.initial
+        got = (value(dut.credit_p_hdr), value(dut.credit_p_data), value(dut.credit_np_hdr),
+               value(dut.credit_np_data))
+        want = ((p_hdr + expect.p_hdr) % 256, (p_data + expect.p_data) % 4096,
+                (np_hdr + expect.np_hdr) % 256, (np_data + expect.np_data) % 4096)
+        assert got == want, f"credits allocated {got}, want {want}"
+        assert value(dut.credit_cpl_inf) == 3
 
 
 def first_difference(name, got, want):
@@ -977,3 +996,109 @@ async def test_th_read_enables(dut):
     for tlp in inside:
         count = (4 * tlp.length_dw) % 4096
         assert by_tag[tlp.tag] == (count, tlp.address & 0x7C), (hex(tlp.tag), by_tag[tlp.tag])
+
+
+# CREDITS PAST THE ADVERTISED LIMITS
+async def stretches(bench, name, rng, until, hold_cycles, ready_cycles):
+    """Hold a consumer in random stretches until the event is set, then let it run."""
+    while not until.is_set():
+        bench.hold[name] = True
+        await ClockCycles(bench.dut.clk, rng.randint(*hold_cycles))
+        bench.hold[name] = False
+        await ClockCycles(bench.dut.clk, rng.randint(*ready_cycles))
+
+
+def record(packet, settings):
+    """The one entry a kept TLP leaves at the consumer side, as (list name, entry)."""
+    expect = expect_all([packet], settings, set())
+    for name in ("writes", "reads", "rejects"):
+        entries = getattr(expect, name)
+        if entries:
+            return name, entries[0]
+    raise AssertionError(f"no consumer entry for {packet.tlp}")
+
+
+def check_overflow(bench, packets, settings, received):
+    """TLPs sent within the advertised credits arrive once and in order, the others may be dropped
+    as receiver overflows, and the credits of every TLP received so far have come back."""
+    missing = []
+    for packet in packets:
+        name, entry = record(packet, settings)
+        want = entry if name != "writes" else entry[:2] + ([] if entry[3] else entry[2],) + entry[3:]
+        if want not in bench.got[name]:
+            missing.append(packet)
+    late = [hex(packet.tlp.address) for packet in missing if bench.within[id(packet)]]
+    assert not late, f"TLPs within the advertised credits never arrived: {late}"
+    assert missing, "no TLP exceeded the credits"
+    expect = expect_all([packet for packet in packets if packet not in missing], settings, set())
+    expect.errors = []
+    for packet in packets:
+        if packet in missing:
+            expect.errors.append((ERR_RX_OVERFLOW, packet.tlp.header_wire()))
+        else:
+            expect.errors += expect_all([packet], settings, set()).errors
+    bench.check(expect, credits=False)
+    bench.check_credits(expect_all(received, settings, set()))
+    return len(missing)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="us")
+async def test_posted_overflow_continues(dut):
+    """Writes sent past the posted header and data credits are dropped, every write within them
+    is written once and in order, while the write port stalls in stretches."""
+    rng = random.Random(18)
+    settings = Settings(max_payload=2)
+    bench = RxBench(dut, settings, rng, write_ready_p=1.0)
+    await bench.start()
+    p_hdr, p_data, _, _ = bench.initial
+    received = []
+    # short writes run out of header credits, long ones out of data credits
+    for lengths, count, hold in (((1, 2), 300, (20, 120)), ((64, 128), p_data // 12 + 40, (50, 400))):
+        bench.got = {key: ([] if isinstance(item, list) else set()) for key, item in bench.got.items()}
+        done = cocotb.triggers.Event()
+        holder = cocotb.start_soon(stretches(bench, "write", rng, done, hold, (4, 40)))
+        packets = [Packet(mwr(rng, rng.choice(lengths)), gap=rng.choice([0, 0, 0, 1, 9]))
+                   for _ in range(count)]
+        await bench.send(pack(packets, rng, idle_beat_p=0.05), respect_credits=False)
+        done.set()
+        await holder
+        bench.hold["write"] = False
+        await bench.wait_idle()
+        received += packets
+        dropped = check_overflow(bench, packets, settings, received)
+        dut._log.info(f"{dropped} of {count} writes of {lengths} DWs dropped past "
+                      f"{p_hdr} header and {p_data} data credits")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="us")
+async def test_np_overflow_continues(dut):
+    """Reads and I/O writes sent past the NP header and data credits are dropped, every request
+    within them is answered once and in order, while both consumers stall in stretches."""
+    rng = random.Random(19)
+    settings = Settings()
+    bench = RxBench(dut, settings, rng, read_ready_p=1.0, reject_ready_p=1.0)
+    await bench.start()
+    done = cocotb.triggers.Event()
+    holders = [cocotb.start_soon(stretches(bench, name, rng, done, (30, 300), (4, 30)))
+               for name in ("read", "reject")]
+    packets = []
+    for tag in range(400):
+        if rng.random() < 0.6:
+            tlp = Tlp(MRD32, length=rng.choice([1, 16, 64]), tag=tag, address=0x1000_0000 + 0x1000 * tag,
+                      first_be=0xF, last_be=0xF)
+            if tlp.length == 1:
+                tlp.last_be = 0
+        else:
+            tlp = Tlp(IOWR, length=1, tag=tag, address=0x1000 + 4 * tag, first_be=0xF,
+                      payload=payload(rng, 1))
+        packets.append(Packet(tlp, gap=rng.choice([0, 0, 0, 2, 11])))
+    await bench.send(pack(packets, rng, idle_beat_p=0.05), respect_credits=False)
+    done.set()
+    for holder in holders:
+        await holder
+    bench.hold["read"] = False
+    bench.hold["reject"] = False
+    await bench.wait_idle()
+    dropped = check_overflow(bench, packets, settings, packets)
+    dut._log.info(f"{dropped} of {len(packets)} NP requests dropped past {bench.initial[2]} header and "
+                  f"{bench.initial[3]} data credits")

@@ -2,7 +2,9 @@
 module lrc_receive_tb
   import lrc_pkg::*;
   import lrc_receive_pkg::*;
-(
+#(
+    parameter bit REDUCED = 1'b0  // build with LRC_FORMAL_CONFIG
+) (
     input  logic         clk,
     input  logic         rst_n,
     // settings and drain
@@ -99,6 +101,8 @@ module lrc_receive_tb
     output logic [ 15:0] err_message_source,
     output logic         receive_empty
 );
+
+  localparam lrc_config_t CFG = REDUCED ? LRC_FORMAL_CONFIG : LRC_DEFAULT_CONFIG;
 
   settings_t                         settings;
   drain_t                            drain;
@@ -245,7 +249,9 @@ module lrc_receive_tb
     stage_verdict <= rx_verdict;
   end
 
-  lrc_rx_tl u_rx_tl (
+  lrc_rx_tl #(
+      .CFG(CFG)
+  ) u_rx_tl (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .settings              (settings),
@@ -289,7 +295,9 @@ module lrc_receive_tb
       .order_idle            (order_idle)
   );
 
-  lrc_order u_order (
+  lrc_order #(
+      .CFG(CFG)
+  ) u_order (
       .clk              (clk),
       .rst_n            (rst_n),
       .settings         (settings),

@@ -23,7 +23,33 @@ ERR_MALFORMED, ERR_ECRC, ERR_UNSUPPORTED = 14, 15, 16
 
 ERR_MESSAGE_SEVERITY = {0x30: 0, 0x31: 1, 0x33: 2}
 
-P_HDR, P_DATA, NP_HDR, NP_DATA = 127, 2047, 127, 16
+
+@dataclass(frozen=True)
+class Config:
+    """The receive sizes of an lrc_pkg configuration."""
+    posted_ring_bytes: int
+    cpl_ring_bytes: int
+    p_hdr_depth: int
+    np_hdr_depth: int
+
+
+DEFAULT_CONFIG = Config(posted_ring_bytes=32768, cpl_ring_bytes=32768, p_hdr_depth=128, np_hdr_depth=128)
+REDUCED_CONFIG = Config(posted_ring_bytes=1024, cpl_ring_bytes=1024, p_hdr_depth=8, np_hdr_depth=8)
+
+
+def advertised_credits(config):
+    """Receive credits (P hdr, P data, NP hdr, NP data) that the buffers of a configuration hold.
+
+    Every posted header takes a posted queue entry and every non-posted header an
+    NP or UR/CA queue entry. A data credit is 16 bytes of the posted ring, and one
+    of them is held back. NP data is never stored, so its 16 credits hold in every
+    configuration. The unscaled fields cap headers at 127 and data at 2047.
+    """
+    return (min(127, config.p_hdr_depth), min(2047, config.posted_ring_bytes // 16 - 1),
+            min(127, config.np_hdr_depth), 16)
+
+
+P_HDR, P_DATA, NP_HDR, NP_DATA = advertised_credits(DEFAULT_CONFIG)
 
 
 @dataclass
