@@ -122,7 +122,10 @@ lines in single-port RAMs and gives lrc_axi_in one line per read, refused in a
 cycle that writes the line's bank. The completion ring keeps its lines in
 register files (``PAIRS``) and gives lrc_tag_tracker two adjacent lines per
 read, never refused, so an R beat whose DWs span two lines costs one read. Both
-return data ``RAM_READ_LATENCY`` (2) cycles after the read. A TLP's payload DWs are
+return data ``RAM_READ_LATENCY`` (2) cycles after the read. A ring position
+uses as many bits of ``ring_ptr_t`` as the ring needs for its DW index and a
+wrap bit, so the positions of a ring below 32 KB wrap below the width of the
+type, and the rest of the bits are zero. A TLP's payload DWs are
 the ones from the end of the header up to the header's length, so a digest
 or a surplus DW is never written. Payloads of the TLPs in a beat are packed
 from DW 0 in arrival order into one append per ring and cycle.
@@ -268,22 +271,26 @@ Queues
      - entries
      - content
    * - posted
-     - 128
+     - ``p_hdr_depth``
      - ``inbound_request_t``: header, ring position, ``no_write``, ``msi``
    * - non-posted
-     - 128
+     - ``np_hdr_depth``
      - stamp and ``inbound_request_t``
    * - completion
-     - 512
+     - ``cpl_hdr_depth``
      - stamp written one cycle after the push, ``cpl_release_t`` and an ECRC
        flag merged into EP at the head
    * - UR and CA completions
-     - 128
+     - ``np_hdr_depth``
      - Requester ID, tag, attributes, status, Byte Count, Lower Address, NP
        data credits
    * - error messages
-     - 128
+     - ``p_hdr_depth``
      - severity and source ID
+
+The depths are fields of ``CFG``. The default configuration has 128 entries
+in every queue but the completion queue, which has 512, and the reduced
+configuration has 8 in each.
 
 Each queue takes two pushes a cycle. It keeps a four-entry flop front that
 holds the head and two register file banks (``lrc_regfile``, with SECDED from
@@ -330,23 +337,37 @@ Credits
 
 ``rx_credits`` holds the cumulative credits allocated (8-bit header, 12-bit
 data), starting from the advertised values after reset and ``link_reset``.
+The advertised values follow from ``CFG``, so that every credit has a place
+to go:
+
+- A posted header takes an entry of the posted queue or of the error message
+  queue, both ``CFG.p_hdr_depth`` deep.
+- A non-posted header takes an entry of the non-posted queue or of the UR/CA
+  queue, both ``CFG.np_hdr_depth`` deep.
+- A posted data credit takes 16 bytes of the posted ring. One credit's worth
+  of the ring is never advertised (see below).
+- Non-posted data is never stored, so its 16 credits hold in every
+  configuration.
+
+Headers are capped at 127 and data at 2047, the limits of unscaled flow
+control.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 15 15 55
+   :widths: 15 22 22 41
 
    * - class
      - header
      - data
      - returned when
    * - posted
-     - 127
-     - 2047
+     - ``min(127, p_hdr_depth)``
+     - ``min(2047, posted_ring_bytes / 16 - 1)``
      - header: lrc_order pops the entry, or the TLP leaves no entry. Data:
        ``posted_ring_free_ptr`` passes the end of the write's payload, or the
        TLP leaves no ring data.
    * - non-posted
-     - 127
+     - ``min(127, np_hdr_depth)``
      - 16
      - header: ``np_credit_return``, or the UR/CA completion is accepted, or
        the TLP leaves no entry. Data: with the UR/CA completion.
@@ -359,6 +380,28 @@ data), starting from the advertised values after reset and ``link_reset``.
      -
      - its posted header credit returns when ``err_message`` is sent
 
+The two shipped configurations advertise these values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - configuration
+     - P header
+     - P data
+     - NP header
+     - NP data
+   * - ``LRC_DEFAULT_CONFIG``
+     - 127
+     - 2047
+     - 127
+     - 16
+   * - ``LRC_FORMAL_CONFIG``
+     - 8
+     - 63
+     - 8
+     - 16
+
 Data credits are 4-DW units per TLP while the ring packs DWs. The data
 credits of each popped write are therefore held in a 64-entry FIFO with the
 ring position of the write's end, and returned when the free pointer passes
@@ -366,6 +409,14 @@ it. A popped write enters the FIFO from a register in the next cycle, so the
 pop from lrc_order only reaches flops here. The posted head is held back from
 lrc_order when the FIFO is full, or when one entry is left and a write waits
 in that register. The header credit of a pop returns in the cycle of the pop.
+
+The free pointer has passed a write's end when their distance, taken at the
+ring's pointer width, is at most the ring size. That width holds twice the
+ring, so the compare would be ambiguous with exactly a full ring between
+them. We keep one data credit of the ring back, so the data of the writes
+that still hold data credits is always less than the ring. In the default
+configuration this changes nothing, because the 2047 cap is already below
+the 2048 credits of the 32 KB ring.
 
 Receiver overflow
 ~~~~~~~~~~~~~~~~~
@@ -555,6 +606,10 @@ exceeds them on purpose. The tests are:
   credits, with the consumers held in random stretches. Every TLP that the
   credits seen by the device covered must arrive once and in order, every
   missing one must be a receiver overflow, and all credits must come back;
+- the advertised credits after reset, compared with the values the test
+  derives from the configuration's queue depths and ring size;
+- 60 reads of 256 bytes and 600 four-byte writes within the credits, with slow
+  or stalled consumers;
 - the four-cycle completion latency;
 - drain and ``link_reset`` in mid-traffic, then traffic again;
 - expected completions beyond the completion ring's space;
@@ -577,6 +632,13 @@ exceeds them on purpose. The tests are:
 - memory reads with TH set and ST values in the byte-enable field, forwarded
   with the implied enables or answered with UR, with Byte Count and Lower
   Address computed in the test from the whole DW range.
+
+The same testbench is built a second time with ``LRC_FORMAL_CONFIG`` (its
+``REDUCED`` parameter) and runs the credit tests there: the advertised
+credits, the reads and writes within the credits and the two overflow runs.
+The other tests assume the default ring and queue sizes. The credit tests
+are run one by one with
+``.venv/bin/python -m pytest -q dv/unit/receive -k rx_tl_reduced``.
 
 ``lrc_rx_queue`` has a testbench of its own (``cocotb_rx_queue.py`` with
 ``lrc_rx_queue_tb.sv``), run with

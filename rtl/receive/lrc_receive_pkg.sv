@@ -16,6 +16,15 @@ package lrc_receive_pkg;
 
   localparam int unsigned ARRIVALS = 2;  // commits per beat
 
+  // ===========================================================================
+  // RECEIVE CREDITS
+  // ===========================================================================
+  // Unscaled limits of the 8-bit header and 12-bit data credit fields
+  localparam int unsigned HDR_CREDIT_LIMIT = 127;
+  localparam int unsigned DATA_CREDIT_LIMIT = 2047;
+  localparam int unsigned DATA_CREDIT_BYTES = 16;
+  localparam int unsigned NP_DATA_CREDITS = 16;  // never stored
+
   typedef enum logic [1:0] {
     ARRIVAL_POSTED = 2'd0,
     ARRIVAL_NP     = 2'd1,

@@ -40,7 +40,10 @@ module lrc_rx_store
     // stamps of the events in event_q, by slot
     input  stamp_t           [ARRIVALS-1:0] arrival_stamp,
     // posted ring release, for data credits
+    // verilator lint_off UNUSEDSIGNAL
+    // a ring below 32 KB ignores the upper pointer bits
     input  ring_ptr_t                       posted_ring_free_ptr,
+    // verilator lint_on UNUSEDSIGNAL
     // UR and CA completions to lrc_tx_tl
     output logic                            cpl_request_valid,
     input  logic                            cpl_request_ready,
@@ -57,11 +60,25 @@ module lrc_rx_store
     output logic                            store_empty
 );
 
-  localparam logic [7:0] P_HDR_CREDITS = 8'd127;
-  localparam logic [11:0] P_DATA_CREDITS = 12'd2047;
-  localparam logic [7:0] NP_HDR_CREDITS = 8'd127;
-  localparam logic [11:0] NP_DATA_CREDITS = 12'd16;
+  // ADVERTISED CREDITS
+  // A posted header takes a posted or error message queue entry, a non-posted
+  // one an NP or UR/CA queue entry, and a posted data credit 16 bytes of the
+  // posted ring, so the credits are what those hold. One data credit of the
+  // ring is never advertised. The data of the writes waiting for their data
+  // credits then stays below the ring size, which keeps the release compare
+  // below unambiguous.
+  function automatic int unsigned capped(input int unsigned held, input int unsigned limit);
+    return (held < limit) ? held : limit;
+  endfunction
+
+  localparam logic [7:0] P_HDR_CREDITS = 8'(capped(CFG.p_hdr_depth, HDR_CREDIT_LIMIT));
+  localparam logic [11:0] P_DATA_CREDITS = 12'(capped(
+      CFG.posted_ring_bytes / DATA_CREDIT_BYTES - 1, DATA_CREDIT_LIMIT
+  ));
+  localparam logic [7:0] NP_HDR_CREDITS = 8'(capped(CFG.np_hdr_depth, HDR_CREDIT_LIMIT));
+
   localparam int unsigned RING_DWS_POSTED = CFG.posted_ring_bytes / 4;
+  localparam int unsigned RING_POS_BITS = $clog2(RING_DWS_POSTED) + 1;
   localparam int unsigned GRANULE_BITS = 12;
 
   logic flush;
@@ -478,7 +495,7 @@ module lrc_rx_store
   logic                                 return_valid;
   data_return_t                         return_head;
   logic                                 return_pop;
-  ring_ptr_t                            free_distance;
+  logic         [    RING_POS_BITS-1:0] free_distance;
   logic         [RETURN_COUNT_BITS-1:0] return_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -505,8 +522,11 @@ module lrc_rx_store
   assign return_room = return_in_ready &&
       !(return_push && return_count == RETURN_COUNT_BITS'(RETURN_DEPTH - 1));
   assign posted_head_valid = posted_queue_valid && return_room;
-  assign free_distance = posted_ring_free_ptr - return_head.end_ptr;
-  assign return_pop = return_valid && free_distance <= ring_ptr_t'(RING_DWS_POSTED);
+  // A ring below 32 KB wraps its positions below the width of ring_ptr_t, so
+  // the distance is taken at the ring's own width.
+  assign free_distance = posted_ring_free_ptr[RING_POS_BITS-1:0] -
+      return_head.end_ptr[RING_POS_BITS-1:0];
+  assign return_pop = return_valid && free_distance <= RING_POS_BITS'(RING_DWS_POSTED);
 
   lrc_fifo #(
       .T    (data_return_t),
@@ -639,12 +659,12 @@ module lrc_rx_store
       p_hdr_alloc   <= P_HDR_CREDITS;
       p_data_alloc  <= P_DATA_CREDITS;
       np_hdr_alloc  <= NP_HDR_CREDITS;
-      np_data_alloc <= NP_DATA_CREDITS;
+      np_data_alloc <= 12'(NP_DATA_CREDITS);
     end else if (drain.link_reset) begin
       p_hdr_alloc   <= P_HDR_CREDITS;
       p_data_alloc  <= P_DATA_CREDITS;
       np_hdr_alloc  <= NP_HDR_CREDITS;
-      np_data_alloc <= NP_DATA_CREDITS;
+      np_data_alloc <= 12'(NP_DATA_CREDITS);
     end else begin
       p_hdr_alloc <= posted_head_pop ? p_hdr_base + 8'd1 : p_hdr_base;
       p_data_alloc <= p_data_alloc + p_data_dropped +

@@ -426,6 +426,10 @@ module lrc_rx_tl
   // ===========================================================================
   // ARRIVALS AND COMPLETION PUSHES
   // ===========================================================================
+  // A ring below 32 KB wraps its positions below the width of ring_ptr_t.
+  localparam ring_ptr_t POSTED_POS_MASK = ring_ptr_t'(CFG.posted_ring_bytes / 2 - 1);
+  localparam ring_ptr_t CPL_POS_MASK = ring_ptr_t'(CFG.cpl_ring_bytes / 2 - 1);
+
   action_e    [SEGMENTS-1:0] seg_action;  // final action of a TLP that ends here
   err_kind_e  [SEGMENTS-1:0] seg_err_kind;
   logic       [SEGMENTS-1:0] seg_err;
@@ -457,7 +461,8 @@ module lrc_rx_tl
       if (decoded[seg].from_ctx) begin
         seg_ring_pos[seg] = ctx_ring_pos;
       end else begin
-        seg_ring_pos[seg] = ring_base[ring] + ring_ptr_t'(ring_plan[ring].ahead[seg]);
+        seg_ring_pos[seg] = (ring_base[ring] + ring_ptr_t'(ring_plan[ring].ahead[seg])) &
+            ((ring == RING_CPL) ? CPL_POS_MASK : POSTED_POS_MASK);
       end
     end
   end
@@ -666,16 +671,20 @@ module lrc_rx_tl
   end
 
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring_check
-    ring_ptr_t commit_span;
-    ring_ptr_t base_span;
-    ring_ptr_t open_span;
-    assign commit_span = ring_commit_ptr[ring] - ring_base[ring];
-    assign base_span   = ring_base[ring] - ring_committed_ptr[ring];
-    assign open_span   = ring_wr_ptr[ring] - ring_committed_ptr[ring];
+    // positions wrap at the ring's own pointer width
+    localparam int unsigned BYTES = (ring == RING_POSTED) ? CFG.posted_ring_bytes :
+        CFG.cpl_ring_bytes;
+    localparam int unsigned PTR_BITS = $clog2(BYTES / 4) + 1;
+    logic [PTR_BITS-1:0] commit_span;
+    logic [PTR_BITS-1:0] base_span;
+    logic [PTR_BITS-1:0] open_span;
+    assign commit_span = PTR_BITS'(ring_commit_ptr[ring] - ring_base[ring]);
+    assign base_span   = PTR_BITS'(ring_base[ring] - ring_committed_ptr[ring]);
+    assign open_span   = PTR_BITS'(ring_wr_ptr[ring] - ring_committed_ptr[ring]);
 
     // ring commit order: a commit ends inside the data appended since the last one
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
-        ring_commit[ring] |-> commit_span <= ring_ptr_t'(ring_total[ring]));
+        ring_commit[ring] |-> commit_span <= PTR_BITS'(ring_total[ring]));
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
         ring_commit[ring] |-> base_span <= open_span);
     // the rings follow the copies here one cycle later and never refuse

@@ -1102,3 +1102,49 @@ async def test_np_overflow_continues(dut):
     dropped = check_overflow(bench, packets, settings, packets)
     dut._log.info(f"{dropped} of {len(packets)} NP requests dropped past {bench.initial[2]} header and "
                   f"{bench.initial[3]} data credits")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="us")
+async def test_advertised_credits(dut):
+    """After reset the unit advertises what its queues and posted ring hold."""
+    rng = random.Random(20)
+    bench = RxBench(dut, Settings(), rng)
+    await bench.start()
+    await FallingEdge(dut.clk)
+    got = (value(dut.credit_p_hdr), value(dut.credit_p_data), value(dut.credit_np_hdr),
+           value(dut.credit_np_data))
+    assert got == bench.initial, f"advertised {got}, the {bench.config} holds {bench.initial}"
+    assert value(dut.credit_cpl_inf) == 3
+
+
+@cocotb.test(timeout_time=40, timeout_unit="us")
+async def test_reads_within_credits(dut):
+    """60 reads of 256 bytes sent as the NP credits allow all reach the read port in order."""
+    rng = random.Random(21)
+    settings = Settings()
+    bench = RxBench(dut, settings, rng, read_ready_p=0.2)
+    await bench.start()
+    packets = [Packet(Tlp(MRD32, length=64, tag=tag, address=0x1000_0000 + 0x100 * tag, first_be=0xF,
+                          last_be=0xF)) for tag in range(60)]
+    await bench.send(pack(packets, rng))
+    await bench.wait_idle()
+    bench.check(expect_all(packets, settings, set()))
+
+
+@cocotb.test(timeout_time=40, timeout_unit="us")
+async def test_writes_within_credits(dut):
+    """A stream of 4-byte writes sent as the posted credits allow is written in order while the
+    write port stalls in stretches."""
+    rng = random.Random(22)
+    settings = Settings()
+    bench = RxBench(dut, settings, rng, write_ready_p=1.0)
+    await bench.start()
+    done = cocotb.triggers.Event()
+    holder = cocotb.start_soon(stretches(bench, "write", rng, done, (10, 200), (2, 30)))
+    packets = [Packet(mwr(rng, 1)) for _ in range(600)]
+    await bench.send(pack(packets, rng))
+    done.set()
+    await holder
+    bench.hold["write"] = False
+    await bench.wait_idle()
+    bench.check(expect_all(packets, settings, set()))

@@ -10,7 +10,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 os.environ["PYTHONPATH"] = os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])
 
-from common.runner import run  # noqa: E402
+from common.runner import BUILD, run  # noqa: E402
 
 PACKAGES = ["rtl/lrc_pkg.sv", "rtl/receive/lrc_receive_pkg.sv"]
 RECEIVE = [line.strip() for line in (HERE.parents[2] / "rtl/receive/receive.f").read_text().split()]
@@ -29,13 +29,34 @@ COMMON = ["rtl/common/lrc_reset_seen.sv", "rtl/common/lrc_secded_pkg.sv", "rtl/c
           "rtl/common/lrc_ring_pairs.sv", "rtl/common/lrc_ring.sv"]
 
 
+RX_TL_SOURCES = PACKAGES[:1] + COMMON + ["rtl/receive/" + name for name in RECEIVE] + ["dv/unit/receive/lrc_receive_tb.sv"]
+
+
 def test_rx_tl():
     run(toplevel="lrc_receive_tb",
         test_module="cocotb_rx_tl",
         build_name="lrc_rx_tl",
         filelists=["rtl/sim/sim.f"],
-        sources=PACKAGES[:1] + COMMON + ["rtl/receive/" + name for name in RECEIVE]
-        + ["dv/unit/receive/lrc_receive_tb.sv"])
+        sources=RX_TL_SOURCES)
+
+
+# the credit and buffer tests, with the queues and rings of LRC_FORMAL_CONFIG
+REDUCED_TESTS = ["test_advertised_credits", "test_reads_within_credits", "test_writes_within_credits",
+                 "test_posted_overflow_continues", "test_np_overflow_continues"]
+
+
+@pytest.mark.parametrize("testcase", REDUCED_TESTS)
+def test_rx_tl_reduced(testcase):
+    run_dir = BUILD / f"lrc_rx_tl_reduced_{testcase}"
+    run_dir.mkdir(parents=True, exist_ok=True)
+    run(toplevel="lrc_receive_tb",
+        test_module="cocotb_rx_tl",
+        build_name="lrc_rx_tl_reduced",
+        filelists=["rtl/sim/sim.f"],
+        sources=RX_TL_SOURCES,
+        parameters={"REDUCED": 1},
+        testcase=testcase,
+        test_dir=run_dir)
 
 
 QUEUE_SOURCES = ["rtl/lrc_pkg.sv"] + COMMON + ["rtl/receive/lrc_rx_queue.sv", "dv/unit/receive/lrc_rx_queue_tb.sv"]
