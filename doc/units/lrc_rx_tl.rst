@@ -283,7 +283,7 @@ Queues
    * - UR and CA completions
      - ``np_hdr_depth``
      - Requester ID, tag, attributes, status, Byte Count, Lower Address, NP
-       data credits
+       data credits (0 to 16)
    * - error messages
      - ``p_hdr_depth``
      - severity and source ID
@@ -311,8 +311,9 @@ after its push (the write with its read, two cycles of read latency and the
 front write). Every other read is of a slot written earlier, and the queue
 never holds more than its depth, so no other read meets a write of its row.
 
-I/O and configuration writes from below are always answered with UR, so their
-data is not stored. Their NP data credit comes back with the UR completion.
+I/O and configuration writes and AtomicOps from below are always answered
+with UR or CA, so their data is not stored. Their NP data credits come back
+with the completion.
 
 MSI writes
 ----------
@@ -346,7 +347,8 @@ to go:
   queue, both ``CFG.np_hdr_depth`` deep.
 - A posted data credit takes 16 bytes of the posted ring. One credit's worth
   of the ring is never advertised (see below).
-- Non-posted data is never stored, so its 16 credits hold in every
+- Non-posted data is never stored. Its 16 credits are carried in the UR/CA
+  entry of the request, whose field holds all 16, so they hold in every
   configuration.
 
 Headers are capped at 127 and data at 2047, the limits of unscaled flow
@@ -610,6 +612,8 @@ exceeds them on purpose. The tests are:
   derives from the configuration's queue depths and ring size;
 - 60 reads of 256 bytes and 600 four-byte writes within the credits, with slow
   or stalled consumers;
+- AtomicOps of up to 64 DWs, whose NP data credits (up to all 16) must all
+  come back with their UR completions;
 - the four-cycle completion latency;
 - drain and ``link_reset`` in mid-traffic, then traffic again;
 - expected completions beyond the completion ring's space;

@@ -23,7 +23,10 @@ package lrc_receive_pkg;
   localparam int unsigned HDR_CREDIT_LIMIT = 127;
   localparam int unsigned DATA_CREDIT_LIMIT = 2047;
   localparam int unsigned DATA_CREDIT_BYTES = 16;
-  localparam int unsigned NP_DATA_CREDITS = 16;  // never stored
+  // NP data is never stored. A UR or CA completion entry carries the data
+  // credits of its request, which can be every NP data credit.
+  localparam int unsigned NP_DATA_CREDITS = 16;
+  localparam int unsigned NP_DATA_CREDIT_BITS = $clog2(NP_DATA_CREDITS + 1);
 
   typedef enum logic [1:0] {
     ARRIVAL_POSTED = 2'd0,
@@ -112,16 +115,16 @@ package lrc_receive_pkg;
   } cpl_entry_t;
 
   typedef struct packed {
-    logic [15:0] requester_id;
-    logic [9:0]  tag;
-    logic        ido;
-    logic        ro;
-    logic        ns;
-    logic        completer_abort;  // CA, otherwise UR
-    logic        locked;           // answered with CplLk
-    logic [1:0]  data_credits;
-    logic [11:0] byte_count;
-    logic [6:0]  lower_address;
+    logic [15:0]                    requester_id;
+    logic [9:0]                     tag;
+    logic                           ido;
+    logic                           ro;
+    logic                           ns;
+    logic                           completer_abort;  // CA, otherwise UR
+    logic                           locked;           // answered with CplLk
+    logic [NP_DATA_CREDIT_BITS-1:0] data_credits;
+    logic [11:0]                    byte_count;
+    logic [6:0]                     lower_address;
   } reject_entry_t;
 
   typedef struct packed {

@@ -282,7 +282,7 @@ module lrc_rx_store
               ns: item.hdr.ns,
               completer_abort: item.check.reject_ca || ecrc_bad,
               locked: !hdr_has_data(item.hdr.fmt_type) && item.hdr.fmt_type[4:0] == TYPE_MRDLK,
-              data_credits: 2'(item.check.data_credits),
+              data_credits: NP_DATA_CREDIT_BITS'(item.check.data_credits),
               byte_count: request_count,
               lower_address: request_lower
           };

@@ -1148,3 +1148,24 @@ async def test_writes_within_credits(dut):
     bench.hold["write"] = False
     await bench.wait_idle()
     bench.check(expect_all(packets, settings, set()))
+
+
+@cocotb.test(timeout_time=20, timeout_unit="us")
+async def test_wide_atomic_credits(dut):
+    """AtomicOps whose length takes up to every NP data credit are answered with UR and give all
+    their data credits back."""
+    rng = random.Random(23)
+    settings = Settings()
+    bench = RxBench(dut, settings, rng, reject_ready_p=0.5)
+    await bench.start()
+    packets = []
+    for tag, (fmt, length) in enumerate([(FETCHADD32, 16), (SWAP32, 32), (CAS32, 64), (FETCHADD32, 3),
+                                         (CAS32, 12), (SWAP32, 64)] * 4):
+        # each starts a fresh beat, so the credit wait never holds back the end of the one before
+        packets.append(Packet(Tlp(fmt, length=length, tag=tag, address=0x1000_0000 + 0x100 * tag,
+                                  first_be=0, last_be=0, payload=payload(rng, length)), align=0))
+    await bench.send(pack(packets, rng))
+    await bench.wait_idle()
+    expect = expect_all(packets, settings, set())
+    assert len(expect.rejects) == len(packets)
+    bench.check(expect)
