@@ -571,6 +571,8 @@ Assertions
   and start and stop slot 1 are used only with slot 0.
 - A carried TLP never grows past 1029 DWs.
 - No queue overflows, and pops are made only of valid heads.
+- The free pointer and the end of the write at the head of the data credit
+  FIFO are never exactly a ring apart.
 - A commit ends inside the data appended since the committed pointer, and the
   rings check pointer order themselves.
 - The rings never refuse an append, and their pointers follow the commit

@@ -719,6 +719,9 @@ module lrc_rx_store
   // a registered pop always finds room in the data credit FIFO
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
       return_push |-> return_in_ready);
+  // the data credit kept back leaves a write's end and the free pointer less than a ring apart
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
+      return_valid |-> free_distance != RING_POS_BITS'(RING_DWS_POSTED));
 `endif
 
 endmodule
