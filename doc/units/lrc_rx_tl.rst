@@ -124,7 +124,10 @@ lines in single-port RAMs and gives lrc_axi_in one line per read, refused in a
 cycle that writes the line's bank. The completion ring keeps its lines in
 register files (``PAIRS``) and gives lrc_tag_tracker two adjacent lines per
 read, never refused, so an R beat whose DWs span two lines costs one read. Both
-return data ``RAM_READ_LATENCY`` (2) cycles after the read. A TLP's payload DWs are
+return data ``RAM_READ_LATENCY`` (2) cycles after the read. A ring position
+uses as many bits of ``ring_ptr_t`` as the ring needs for its DW index and a
+wrap bit, so the positions of a ring below 32 KB wrap below the width of the
+type, and the rest of the bits are zero. A TLP's payload DWs are
 the ones from the end of the header up to the header's length, so a digest
 or a surplus DW is never written. Payloads of the TLPs in a beat are packed
 from DW 0 in arrival order into one append per ring and cycle.
@@ -272,22 +275,26 @@ Queues
      - entries
      - content
    * - posted
-     - 128
+     - ``p_hdr_depth``
      - ``inbound_request_t``: header, ring position, ``no_write``, ``msi``
    * - non-posted
-     - 128
+     - ``np_hdr_depth``
      - stamp and ``inbound_request_t``
    * - completion
-     - 512
+     - ``cpl_hdr_depth``
      - stamp written one cycle after the push, ``cpl_release_t`` and an ECRC
        flag merged into EP at the head
    * - UR and CA completions
-     - 128
+     - ``np_hdr_depth``
      - Requester ID, tag, attributes, status, Byte Count, Lower Address, NP
-       data credits
+       data credits (0 to 16)
    * - error messages
-     - 128
+     - ``p_hdr_depth``
      - severity and source ID
+
+The depths are fields of ``CFG``. The default configuration has 128 entries
+in every queue but the completion queue, which has 512, and the reduced
+configuration has 8 in each.
 
 Each queue takes two pushes a cycle. It keeps a four-entry flop front that
 holds the head and two register file banks (``lrc_regfile``, with SECDED from
@@ -308,8 +315,9 @@ after its push (the write with its read, two cycles of read latency and the
 front write). Every other read is of a slot written earlier, and the queue
 never holds more than its depth, so no other read meets a write of its row.
 
-I/O and configuration writes from below are always answered with UR, so their
-data is not stored. Their NP data credit comes back with the UR completion.
+I/O and configuration writes and AtomicOps from below are always answered
+with UR or CA, so their data is not stored. Their NP data credits come back
+with the completion.
 
 MSI writes
 ----------
@@ -334,23 +342,38 @@ Credits
 
 ``rx_credits`` holds the cumulative credits allocated (8-bit header, 12-bit
 data), starting from the advertised values after reset and ``link_reset``.
+The advertised values follow from ``CFG``, so that every credit has a place
+to go:
+
+- A posted header takes an entry of the posted queue or of the error message
+  queue, both ``CFG.p_hdr_depth`` deep.
+- A non-posted header takes an entry of the non-posted queue or of the UR/CA
+  queue, both ``CFG.np_hdr_depth`` deep.
+- A posted data credit takes 16 bytes of the posted ring. One credit's worth
+  of the ring is never advertised (see below).
+- Non-posted data is never stored. Its 16 credits are carried in the UR/CA
+  entry of the request, whose field holds all 16, so they hold in every
+  configuration.
+
+Headers are capped at 127 and data at 2047, the limits of unscaled flow
+control.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 15 15 55
+   :widths: 15 22 22 41
 
    * - class
      - header
      - data
      - returned when
    * - posted
-     - 127
-     - 2047
+     - ``min(127, p_hdr_depth)``
+     - ``min(2047, posted_ring_bytes / 16 - 1)``
      - header: lrc_order pops the entry, or the TLP leaves no entry. Data:
        ``posted_ring_free_ptr`` passes the end of the write's payload, or the
        TLP leaves no ring data.
    * - non-posted
-     - 127
+     - ``min(127, np_hdr_depth)``
      - 16
      - header: ``np_credit_return``, or the UR/CA completion is accepted, or
        the TLP leaves no entry. Data: with the UR/CA completion.
@@ -363,6 +386,28 @@ data), starting from the advertised values after reset and ``link_reset``.
      -
      - its posted header credit returns when ``err_message`` is sent
 
+The two shipped configurations advertise these values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - configuration
+     - P header
+     - P data
+     - NP header
+     - NP data
+   * - ``LRC_DEFAULT_CONFIG``
+     - 127
+     - 2047
+     - 127
+     - 16
+   * - ``LRC_FORMAL_CONFIG``
+     - 8
+     - 63
+     - 8
+     - 16
+
 Data credits are 4-DW units per TLP while the ring packs DWs. The data
 credits of each popped write are therefore held in a 64-entry FIFO with the
 ring position of the write's end, and returned when the free pointer passes
@@ -371,9 +416,37 @@ pop from lrc_order only reaches flops here. The posted head is held back from
 lrc_order when the FIFO is full, or when one entry is left and a write waits
 in that register. The header credit of a pop returns in the cycle of the pop.
 
-A TLP with a good verdict counts against the credits received. One that would
-exceed the allocated header or data credits of its class is dropped as
-``ERR_RX_OVERFLOW``, and its credits are returned at once.
+The free pointer has passed a write's end when their distance, taken at the
+ring's pointer width, is at most the ring size. That width holds twice the
+ring, so the compare would be ambiguous with exactly a full ring between
+them. We keep one data credit of the ring back, so the data of the writes
+that still hold data credits is always less than the ring. In the default
+configuration this changes nothing, because the 2047 cap is already below
+the 2048 credits of the 32 KB ring.
+
+Receiver overflow
+~~~~~~~~~~~~~~~~~
+
+Every TLP with a good verdict counts in the credits received of its class,
+whatever happens to it afterwards. This is the base specification's rule for
+CREDITS_RECEIVED, and it keeps our counters in step with the device's
+CREDITS_CONSUMED. Every dropped TLP also has its credits returned to the
+allocated count, two cycles after it was counted, so received can be ahead
+of allocated for those two cycles.
+
+The check therefore reads the room left as a signed value, as the base
+specification's receiver overflow rule does. A TLP overflows when
+``(allocated - (received + need)) mod 2^n`` is at least ``2^(n-1)``, with n
+of 8 for headers and 12 for data. The data check applies only to a TLP that
+carries data. When two TLPs of a class end in one beat, the second is checked
+behind the first, also when the first overflows. A TLP that overflows is
+dropped as ``ERR_RX_OVERFLOW``, and the TLPs after it are checked in the
+usual way, so traffic continues once credits come back.
+
+The signed reading is exact while the room stays inside half of the field.
+The room is at most the advertised credits, and it falls below zero only by
+the credits of TLPs dropped in the two cycles before, at most four headers
+and about 270 data credits.
 
 Errors
 ------
@@ -502,6 +575,8 @@ Assertions
   and start and stop slot 1 are used only with slot 0.
 - A carried TLP never grows past 1029 DWs.
 - No queue overflows, and pops are made only of valid heads.
+- The free pointer and the end of the write at the head of the data credit
+  FIFO are never exactly a ring apart.
 - A commit ends inside the data appended since the committed pointer, and the
   rings check pointer order themselves.
 - The rings never refuse an append, and their pointers follow the commit
@@ -534,6 +609,17 @@ exceeds them on purpose. The tests are:
 - the malformed, unsupported, poisoned, ECRC and message cases, and Bus
   Master Enable clear;
 - a receiver overflow past the posted header credits;
+- 300 short writes and then long writes sent regardless of the posted header
+  and data credits, and 400 reads and I/O writes regardless of the NP
+  credits, with the consumers held in random stretches. Every TLP that the
+  credits seen by the device covered must arrive once and in order, every
+  missing one must be a receiver overflow, and all credits must come back;
+- the advertised credits after reset, compared with the values the test
+  derives from the configuration's queue depths and ring size;
+- 60 reads of 256 bytes and 600 four-byte writes within the credits, with slow
+  or stalled consumers;
+- AtomicOps of up to 64 DWs, whose NP data credits (up to all 16) must all
+  come back with their UR completions;
 - the four-cycle completion latency;
 - drain and ``link_reset`` in mid-traffic, then traffic again;
 - expected completions beyond the completion ring's space;
@@ -556,6 +642,13 @@ exceeds them on purpose. The tests are:
 - memory reads with TH set and ST values in the byte-enable field, forwarded
   with the implied enables or answered with UR, with Byte Count and Lower
   Address computed in the test from the whole DW range.
+
+The same testbench is built a second time with ``LRC_FORMAL_CONFIG`` (its
+``REDUCED`` parameter) and runs the credit tests there: the advertised
+credits, the reads and writes within the credits and the two overflow runs.
+The other tests assume the default ring and queue sizes. The credit tests
+are run one by one with
+``.venv/bin/python -m pytest -q dv/unit/receive -k rx_tl_reduced``.
 
 ``lrc_rx_queue`` has a testbench of its own (``cocotb_rx_queue.py`` with
 ``lrc_rx_queue_tb.sv``), run with
