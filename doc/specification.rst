@@ -344,11 +344,18 @@ supported.
    * - Non-posted
      - 127
      - 16
-     - 128-entry header queue, small data store
+     - 128-entry header queue (request data is not stored)
    * - Completion
      - infinite
      - infinite
      - 32 KB completion ring, 512-entry header queue
+
+The table gives the default configuration. The credits follow from the
+configuration struct: header credits are the smaller of 127 and the header
+queue depth, and posted data credits the smaller of 2047 and the posted ring
+size in 16-byte units less one. One data credit is held back because the
+release compare cannot tell a full ring from an empty one. ``LRC_FORMAL_CONFIG``
+advertises 8 and 63 posted and 8 and 16 non-posted credits.
 
 Completion credits can be infinite because ``lrc_tag_tracker`` reserves every
 read's length in the completion ring before the read issues. A non-posted
