@@ -1142,6 +1142,8 @@ Python model of the rules above.
      - timeout 1,024, 4-tag reads to a device whose completions are held and then released one per cycle. A first read measures when the walk reaches its tags, and six more are shifted by one more cycle each against it. Releases land in the cycle the walk times out their tag and in the cycle that timeout reaches the table. Every read SLVERR with one report, and no tag allocated, counted or quarantined at the end
    * - ``test_release_at_planner_timeout``
      - nine drains, each over one 4-tag read whose completions are released while the planner times out its tags. The first measures when the planner starts, and the other eight are shifted by one more cycle each. Releases land in the planner's decision cycle and in the cycle its timeout reaches the table. Every read SLVERR, and no tag left before each link reset
+   * - ``test_wrap_at_page_end``
+     - WRAP reads of 2 to 16 beats and every size whose wrap region ends at the end of a 4 KB page, from several starts in the region, then the same shapes inside the page. Every beat OKAY with the data of its own address
    * - ``test_take_during_walk``
      - ten 4 KB reads to a device that answers after three timeouts, so read tags and ring space run out and the last reads are walked while lrc_axi_out finishes them with phantom pieces, which are taken into the walked slot. Every read SLVERR with one report, and no tag left once the late completions end the quarantine
 

@@ -98,6 +98,7 @@ module lrc_tag_read_plan
   logic         [11:0] beat_address;
   logic         [11:0] address_now;
   logic         [11:0] next_address;
+  logic         [12:0] wrap_next;  // reaches 1000h when the wrap region ends the page
   logic         [12:0] beat_bytes;
   logic         [12:0] wrap_size;
   logic         [12:0] wrap_base;
@@ -155,13 +156,14 @@ module lrc_tag_read_plan
     wrap_size    = 13'(req_now.beats) << req_now.size;
     wrap_base    = {1'b0, req_now.address} & ~(wrap_size - 13'd1);
     next_address = address_now;
+    wrap_next    = {1'b0, address_now} + beat_bytes;
     tag_boundary = last_beat;
     if (req_now.burst == AXI_BURST_INCR) begin
       next_address = 12'(({1'b0, address_now} & ~(beat_bytes - 13'd1)) + beat_bytes);
       tag_boundary = tag_boundary || next_address[11:7] != address_now[11:7];
     end else if (req_now.burst == AXI_BURST_WRAP) begin
-      next_address = 12'({1'b0, address_now} + beat_bytes);
-      if ({1'b0, next_address} == wrap_base + wrap_size) begin
+      next_address = wrap_next[11:0];
+      if (wrap_next == wrap_base + wrap_size) begin
         next_address = wrap_base[11:0];
         tag_boundary = 1'b1;
       end
