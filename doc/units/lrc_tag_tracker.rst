@@ -232,7 +232,10 @@ Releases and CRS
 
 A release records the ring position of the first payload DW, less the DW offset
 of the completion inside its block, so the read engine finds every DW of a tag
-with one add. The release of data must follow the previous one in the ring
+with one add. Positions are DW indexes inside the configured ring (13 bits for
+the 32 KB ring, 8 bits for the 1 KB ring of ``LRC_FORMAL_CONFIG``), so every
+sum wraps at the ring size and a line number never carries bits above the
+ring's own lines. The release of data must follow the previous one in the ring
 (this is asserted). A CRS completion of a configuration request whose tag has
 been retried fewer than ``crs_retry_count`` times is not recorded. The tag goes
 back to not sent and lrc_axi_out sends the stored request again with the same
@@ -309,7 +312,7 @@ registered read.
      - register file, 8 by 8 bits (flops behind the wrapper)
      - retries of each non-posted tag
    * - ring bases
-     - two register files, 256 by 13 bits (flops behind the wrapper)
+     - two register files, 256 by 13 bits at the 32 KB ring (flops behind the wrapper)
      - ring position of the first and of the second piece
    * - completion records
      - register file, 1,024 by 16 bits (eight ``fakeregfile_128x64``)
@@ -1144,6 +1147,8 @@ Python model of the rules above.
      - nine drains, each over one 4-tag read whose completions are released while the planner times out its tags. The first measures when the planner starts, and the other eight are shifted by one more cycle each. Releases land in the planner's decision cycle and in the cycle its timeout reaches the table. Every read SLVERR, and no tag left before each link reset
    * - ``test_wrap_at_page_end``
      - WRAP reads of 2 to 16 beats and every size whose wrap region ends at the end of a 4 KB page, from several starts in the region, then the same shapes inside the page. Every beat OKAY with the data of its own address
+   * - ``test_reduced_ring_lines`` (``LRC_FORMAL_CONFIG``)
+     - forty 64-byte reads one at a time, then forty reads of up to four beats, around the 1 KB completion ring. Every answer OKAY with data and every ring read line inside the ring
    * - ``test_take_during_walk``
      - ten 4 KB reads to a device that answers after three timeouts, so read tags and ring space run out and the last reads are walked while lrc_axi_out finishes them with phantom pieces, which are taken into the walked slot. Every read SLVERR with one report, and no tag left once the late completions end the quarantine
 
@@ -1167,4 +1172,5 @@ is then dropped as unexpected. Nothing in the completion tells the two lives
 of the tag apart.
 
 Not run here: the completion ring reservation limit (the tests never reserve
-more than 7,936 DWs), and the formal configuration, which is only linted.
+more than 7,936 DWs). The formal configuration is run only by
+``test_reduced_ring_lines``.

@@ -10,6 +10,17 @@ package lrc_outbound_pkg;
   localparam int unsigned ANSWER_MARGIN = 24;  // cycles, acceptance and answer pipelines twice
   localparam logic [31:0] DEFAULT_TIMEOUT = 32'd26_650_000;  // 50 ms at 533 MHz
 
+  // Completion ring positions are DW indexes inside the configured ring, and
+  // its lines hold 16 DWs. The line field of a ring read is sized for the
+  // largest ring, so the bits above a smaller ring stay zero.
+  function automatic int unsigned cpl_position_bits(int unsigned ring_bytes);
+    return $clog2(ring_bytes / 4);
+  endfunction
+
+  function automatic logic [8:0] cpl_line_mask(int unsigned ring_bytes);
+    return 9'((1 << (cpl_position_bits(ring_bytes) - DW_INDEX_BITS)) - 1);
+  endfunction
+
   typedef logic [ID_BITS-1:0] axi_id_t;
 
   // ===========================================================================
@@ -158,11 +169,13 @@ package lrc_outbound_pkg;
     logic [4:0] shift;
   } ring_lines_t;
 
+  // Positions of a smaller ring are given zero-extended, and line_mask
+  // (cpl_line_mask) folds the line number back into that ring.
   // verilator lint_off UNUSEDSIGNAL
   // Only the line number of each position is compared.
-  function automatic ring_lines_t ring_lines(input logic half, input logic [12:0] base0,
-                                             input logic [12:0] base1, input logic split,
-                                             input logic [4:0] first_dw, input logic [5:0] length);
+  function automatic ring_lines_t ring_lines(
+      input logic half, input logic [12:0] base0, input logic [12:0] base1, input logic split,
+      input logic [4:0] first_dw, input logic [5:0] length, input logic [8:0] line_mask);
     ring_lines_t        lines;
     logic        [12:0] q;
     logic        [ 5:0] last_dw;
@@ -185,7 +198,7 @@ package lrc_outbound_pkg;
     end
     low_position    = q + 13'(low_lane);
     high_position   = q + 13'(high_lane);
-    lines.line      = low_position[12:4];
+    lines.line      = low_position[12:4] & line_mask;
     lines.two_lines = high_position[12:4] != low_position[12:4];
     lines.shift     = q[4:0] - {lines.line[0], 4'd0};
     return lines;

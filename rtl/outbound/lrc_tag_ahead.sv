@@ -29,6 +29,8 @@ module lrc_tag_ahead
 );
 
   localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
+  localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes);
+  localparam logic [8:0] LINE_MASK = cpl_line_mask(CFG.cpl_ring_bytes);
 
   typedef logic [TAG_INDEX_BITS-1:0] tag_t;
   typedef logic [COUNT_BITS-1:0] count_t;
@@ -131,16 +133,12 @@ module lrc_tag_ahead
   assign next_load  = held_valid ? pop : !pop;
 
   always_comb begin
-    logic [4:0] first_dw;
+    logic [         4:0] first_dw;
+    logic [POS_BITS-1:0] base;
     first_dw   = next_info.hdr.lower_address[6:2];
-    next_lines = ring_lines(
-        first_dw[4],
-        13'(next_info.ring_pos) - 13'(first_dw),
-        13'(next_info.ring_pos) - 13'(first_dw),
-        1'b0,
-        first_dw,
-        6'(next_info.hdr.length)
-    );
+    base = POS_BITS'(next_info.ring_pos) - POS_BITS'(first_dw);
+    next_lines = ring_lines(first_dw[4], 13'(base), 13'(base), 1'b0, first_dw,
+                            6'(next_info.hdr.length), LINE_MASK);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

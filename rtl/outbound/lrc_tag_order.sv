@@ -583,6 +583,7 @@ module lrc_tag_order
   assign coming_slot = tag_slot[coming_tag];
 
   lrc_tag_order_first #(
+      .CFG  (CFG),
       .SLOTS(SLOTS)
   ) u_first (
       .clk           (clk),

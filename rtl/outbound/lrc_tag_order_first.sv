@@ -3,6 +3,7 @@ module lrc_tag_order_first
   import lrc_pkg::*;
   import lrc_outbound_pkg::*;
 #(
+    parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
     parameter int unsigned SLOTS = 64,
     localparam int unsigned SLOT_BITS = $clog2(SLOTS)
 ) (
@@ -29,27 +30,34 @@ module lrc_tag_order_first
     output ring_lines_t next_first
 );
 
+  localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes);
+  localparam logic [8:0] LINE_MASK = cpl_line_mask(CFG.cpl_ring_bytes);
+
   // The first R beat of a ticket always lies in the first piece of its first
   // tag, because a piece is either the whole tag or ends at the 64-byte
   // boundary. Its ring lines are kept from that piece's release, so the
   // release that completes the ticket can start the answer at once.
-  logic        [      6:0] first_lower                                                  [SLOTS];
-  logic        [SLOTS-1:0] desc_valid;
-  logic        [SLOTS-1:0] desc_bad;  // a piece of the first tag is not SC or has EP
-  ring_lines_t             desc_lines                                                   [SLOTS];
-  ring_lines_t             release_lines;
-  logic                    release_shape;  // the lower address is the slot's first byte
-  logic                    direct_first;  // the next completion is the first piece
+  logic        [         6:0] first_lower                                                  [SLOTS];
+  logic        [   SLOTS-1:0] desc_valid;
+  logic        [   SLOTS-1:0] desc_bad;  // a piece of the first tag is not SC or has EP
+  ring_lines_t                desc_lines                                                   [SLOTS];
+  ring_lines_t                release_lines;
+  logic        [POS_BITS-1:0] release_base;
+  logic                       release_shape;  // the lower address is the slot's first byte
+  logic                       direct_first;  // the next completion is the first piece
 
   assign release_good = release_info.hdr.cpl_status == CPL_SC && !release_info.hdr.ep;
   assign release_shape = release_info.hdr.lower_address == first_lower[release_slot];
+  assign release_base = POS_BITS'(release_info.ring_pos) -
+                        POS_BITS'(release_info.hdr.lower_address[6:2]);
   assign release_lines = ring_lines(
       release_info.hdr.lower_address[6],
-      13'(release_info.ring_pos) - 13'(release_info.hdr.lower_address[6:2]),
-      13'(release_info.ring_pos) - 13'(release_info.hdr.lower_address[6:2]),
+      13'(release_base),
+      13'(release_base),
       1'b0,
       release_info.hdr.lower_address[6:2],
-      6'(release_info.hdr.length)
+      6'(release_info.hdr.length),
+      LINE_MASK
   );
 
   // ===========================================================================

@@ -4,7 +4,8 @@ module lrc_tag_read
   import lrc_outbound_pkg::*;
 #(
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
-    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
+    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags),
+    localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -42,8 +43,8 @@ module lrc_tag_read
     input  logic         [               2:0] tag_status,
     input  logic                              tag_is_config,
     input  logic                              tag_split,
-    input  logic         [              12:0] tag_base0,
-    input  logic         [              12:0] tag_base1,
+    input  logic         [      POS_BITS-1:0] tag_base0,
+    input  logic         [      POS_BITS-1:0] tag_base1,
     input  logic         [               4:0] tag_first_dw,
     input  logic         [               5:0] tag_length,
     output logic                              consume_valid,

@@ -5,7 +5,8 @@ module lrc_tag_read_plan
 #(
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
     parameter int unsigned SLOT_BITS = 6,
-    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
+    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags),
+    localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -63,8 +64,8 @@ module lrc_tag_read_plan
     input  logic         [               2:0] tag_status,
     input  logic                              tag_is_config,
     input  logic                              tag_split,
-    input  logic         [              12:0] tag_base0,
-    input  logic         [              12:0] tag_base1,
+    input  logic         [      POS_BITS-1:0] tag_base0,
+    input  logic         [      POS_BITS-1:0] tag_base1,
     input  logic         [               4:0] tag_first_dw,
     input  logic         [               5:0] tag_length,
     output logic                              timeout_valid,
@@ -82,6 +83,9 @@ module lrc_tag_read_plan
     MODE_DATA  = 2'd1,
     MODE_ERROR = 2'd2
   } mode_e;
+
+  localparam int unsigned LINE_BITS = POS_BITS - DW_INDEX_BITS;
+  localparam logic [8:0] LINE_MASK = cpl_line_mask(CFG.cpl_ring_bytes);
 
   // ===========================================================================
   // CURRENT REQUEST
@@ -273,17 +277,17 @@ module lrc_tag_read_plan
   // compares the two carries, which keeps the ring read port off a 13-bit add.
   // verilator lint_off UNUSEDSIGNAL
   // Only the carries of the lane sums are used.
-  function automatic ring_lines_t ring_lines_short(input logic half, input logic [12:0] base0,
-                                                   input logic [12:0] base1, input logic split,
-                                                   input logic [4:0] first_dw,
-                                                   input logic [5:0] length);
-    ring_lines_t        result;
-    logic        [12:0] base;
-    logic        [ 5:0] last_dw;
-    logic        [ 4:0] low_lane;
-    logic        [ 4:0] high_lane;
-    logic        [ 4:0] low_sum;
-    logic        [ 5:0] high_sum;
+  function automatic ring_lines_t ring_lines_short(
+      input logic half, input logic [POS_BITS-1:0] base0, input logic [POS_BITS-1:0] base1,
+      input logic split, input logic [4:0] first_dw, input logic [5:0] length);
+    ring_lines_t                 result;
+    logic        [ POS_BITS-1:0] base;
+    logic        [LINE_BITS-1:0] line;
+    logic        [          5:0] last_dw;
+    logic        [          4:0] low_lane;
+    logic        [          4:0] high_lane;
+    logic        [          4:0] low_sum;
+    logic        [          5:0] high_sum;
     last_dw = 6'(first_dw) + length - 6'd1;
     base    = (half && split) ? base1 : base0;
     if (!half) begin
@@ -295,7 +299,8 @@ module lrc_tag_read_plan
     end
     low_sum          = {1'b0, base[3:0]} + low_lane;
     high_sum         = {2'b0, base[3:0]} + {1'b0, high_lane};
-    result.line      = base[12:4] + 9'(half) + 9'(low_sum[4]);
+    line             = base[POS_BITS-1:4] + LINE_BITS'(half) + LINE_BITS'(low_sum[4]);
+    result.line      = 9'(line);
     result.two_lines = high_sum[5:4] != {1'b0, low_sum[4]};
     result.shift     = {base[4] ^ half ^ result.line[0], base[3:0]};
     return result;
@@ -305,8 +310,8 @@ module lrc_tag_read_plan
   // The ring fields of a tag are held from its first beat on, as the lines of
   // both halves, because the table is asked for the next tag meanwhile.
   typedef struct packed {
-    logic [12:0] base0;
-    logic [12:0] base1;
+    logic [POS_BITS-1:0] base0;
+    logic [POS_BITS-1:0] base1;
     logic        split;
     logic [4:0]  first_dw;
     logic [5:0]  length;
@@ -624,16 +629,38 @@ module lrc_tag_read_plan
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       check_pending && fields_valid |-> ring_lines(
-      check_half, stored.base0, stored.base1, stored.split, stored.first_dw, stored.length
+      check_half,
+      13'(stored.base0),
+      13'(stored.base1),
+      stored.split,
+      stored.first_dw,
+      stored.length,
+      LINE_MASK
   ) == direct_held);
 
   // the short line arithmetic agrees with ring_lines
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       stored_low == ring_lines(
-      1'b0, stored.base0, stored.base1, stored.split, stored.first_dw, stored.length
+      1'b0,
+      13'(stored.base0),
+      13'(stored.base1),
+      stored.split,
+      stored.first_dw,
+      stored.length,
+      LINE_MASK
   ) && stored_high == ring_lines(
-      1'b1, stored.base0, stored.base1, stored.split, stored.first_dw, stored.length
+      1'b1,
+      13'(stored.base0),
+      13'(stored.base1),
+      stored.split,
+      stored.first_dw,
+      stored.length,
+      LINE_MASK
   ));
+
+  // ring lines stay inside the configured ring
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ring_read.valid |-> (ring_read.line & ~LINE_MASK) == '0);
 
   // the ring read is a planned data beat
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

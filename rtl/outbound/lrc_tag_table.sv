@@ -4,7 +4,8 @@ module lrc_tag_table
   import lrc_outbound_pkg::*;
 #(
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
-    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
+    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags),
+    localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -50,8 +51,8 @@ module lrc_tag_table
     output logic         [               2:0] r_status,
     output logic                              r_is_config,
     output logic                              r_split,
-    output logic         [              12:0] r_base0,
-    output logic         [              12:0] r_base1,
+    output logic         [      POS_BITS-1:0] r_base0,
+    output logic         [      POS_BITS-1:0] r_base1,
     output logic         [               4:0] r_first_dw,
     output logic         [               5:0] r_length,
     input  logic         [TAG_INDEX_BITS-1:0] b_query_tag,
@@ -238,7 +239,7 @@ module lrc_tag_table
   logic                     rel_data;
   logic                     rel_completes;
   logic                     rel_crs_retry;
-  logic      [        12:0] rel_base;
+  logic      [POS_BITS-1:0] rel_base;
   logic                     rel_bad;
   logic      [         2:0] rel_status;
   logic      [         5:0] rel_length;
@@ -671,6 +672,7 @@ module lrc_tag_table
       take |-> (info.kind == KIND_MEM_READ) == (take_tag < tag_t'(NP_BASE)));
 
   // released data follows the previous release in the ring
+  localparam ring_ptr_t PTR_MASK = ring_ptr_t'((1 << (POS_BITS + 1)) - 1);
   logic [RING_PTR_BITS-1:0] expected_pos;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -679,7 +681,7 @@ module lrc_tag_table
     end else if (flush) begin
       expected_pos <= '0;
     end else if (rel_take && rel_data && !rel_crs_retry) begin
-      expected_pos <= cpl_release.ring_pos + RING_PTR_BITS'(rel_length);
+      expected_pos <= (cpl_release.ring_pos + RING_PTR_BITS'(rel_length)) & PTR_MASK;
     end
   end
 

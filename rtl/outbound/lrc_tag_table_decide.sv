@@ -4,7 +4,8 @@ module lrc_tag_table_decide
   import lrc_outbound_pkg::*;
 #(
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
-    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
+    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags),
+    localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes)
 ) (
     input logic drain,
     input logic rel_take,
@@ -34,7 +35,7 @@ module lrc_tag_table_decide
     output logic rel_completes,
     output logic rel_bad,
     output logic [2:0] rel_status,  // EP is kept as CA
-    output logic [12:0] rel_base,
+    output logic [POS_BITS-1:0] rel_base,
     // a completion of the lookahead, after this cycle's release
     input logic [TAG_INDEX_BITS-1:0] ahead_tag,  // from a register
     // verilator lint_off UNUSEDSIGNAL
@@ -126,7 +127,8 @@ module lrc_tag_table_decide
   assign rel_completes = np ? np_fits && !retry : read_side.ends;
   assign rel_bad = hdr.cpl_status != CPL_SC || hdr.ep;
   assign rel_status = hdr.ep ? CPL_CA : hdr.cpl_status;
-  assign rel_base = 13'(cpl_release.ring_pos) - (rel_second ? 13'd16 : 13'(flags.lower[6:2]));
+  assign rel_base = POS_BITS'(cpl_release.ring_pos) -
+                    (rel_second ? POS_BITS'(16) : POS_BITS'(flags.lower[6:2]));
 
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin

@@ -4,7 +4,8 @@ module lrc_tag_table_query
   import lrc_outbound_pkg::*;
 #(
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
-    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
+    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags),
+    localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes)
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -19,14 +20,14 @@ module lrc_tag_table_query
     input  logic                             base1_write,
     input  logic                             completes,    // the release ends its tag
     input  logic        [TAG_INDEX_BITS-1:0] rel_tag,
-    input  logic        [              12:0] rel_base,
+    input  logic        [      POS_BITS-1:0] rel_base,
     // read engine
     input  logic        [TAG_INDEX_BITS-1:0] r_query_tag,
     output logic                             r_complete,
     output logic                             r_is_config,
     output logic                             r_split,
-    output logic        [              12:0] r_base0,
-    output logic        [              12:0] r_base1,
+    output logic        [      POS_BITS-1:0] r_base0,
+    output logic        [      POS_BITS-1:0] r_base1,
     output logic        [               4:0] r_first_dw,
     output logic        [               5:0] r_length,
     // write engine
@@ -39,15 +40,15 @@ module lrc_tag_table_query
   // ===========================================================================
   // REGISTER FILES
   // ===========================================================================
-  logic [12:0] base0_read;
-  logic [12:0] base1_read;
+  logic [POS_BITS-1:0] base0_read;
+  logic [POS_BITS-1:0] base1_read;
   // verilator lint_off UNUSEDSIGNAL
   // The read engine needs only some of the request fields.
   tag_fields_t r_fields;
   // verilator lint_on UNUSEDSIGNAL
 
   lrc_regfile #(
-      .WIDTH(13),
+      .WIDTH(POS_BITS),
       .DEPTH(NUM_TAGS)
   ) u_base0 (
       .clk       (clk),
@@ -61,7 +62,7 @@ module lrc_tag_table_query
   );
 
   lrc_regfile #(
-      .WIDTH(13),
+      .WIDTH(POS_BITS),
       .DEPTH(NUM_TAGS)
   ) u_base1 (
       .clk       (clk),
@@ -93,14 +94,14 @@ module lrc_tag_table_query
   // ===========================================================================
   // The register files return the old row when a row is read and written in
   // one cycle, so a change to the query tag in that cycle is kept here.
-  logic        complete_q;
-  logic        complete_hit;
-  logic        split_q;
-  logic        split_hit;
-  logic        take_hit;
-  logic        base0_hit;
-  logic        base1_hit;
-  logic [12:0] base_bypass;
+  logic                complete_q;
+  logic                complete_hit;
+  logic                split_q;
+  logic                split_hit;
+  logic                take_hit;
+  logic                base0_hit;
+  logic                base1_hit;
+  logic [POS_BITS-1:0] base_bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

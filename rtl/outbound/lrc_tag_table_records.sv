@@ -1,6 +1,7 @@
 // Arrival records of the tag table and the completion ring free pointer.
 module lrc_tag_table_records
   import lrc_pkg::*;
+  import lrc_outbound_pkg::*;
 #(
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
     localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
@@ -26,6 +27,8 @@ module lrc_tag_table_records
 
   localparam int unsigned RECORDS = 4 * CFG.num_tags;  // see the bound in the unit document
   localparam int unsigned RECORD_BITS = $clog2(RECORDS);
+  localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes);
+  localparam ring_ptr_t PTR_MASK = ring_ptr_t'((1 << (POS_BITS + 1)) - 1);  // position and wrap bit
 
   typedef logic [TAG_INDEX_BITS-1:0] tag_t;
 
@@ -110,7 +113,7 @@ module lrc_tag_table_records
       end
       if (pop) begin
         record_head <= record_head + 1'b1;
-        free_ptr    <= free_ptr + RING_PTR_BITS'(pop_length);
+        free_ptr    <= (free_ptr + RING_PTR_BITS'(pop_length)) & PTR_MASK;
       end
     end
   end

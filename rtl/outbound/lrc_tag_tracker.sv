@@ -6,7 +6,8 @@ module lrc_tag_tracker
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
     parameter type axi_req_t = lrc_pkg::axi_req_t,
     parameter type axi_resp_t = lrc_pkg::axi_resp_t,
-    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
+    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags),
+    localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes)
 ) (
     input logic clk,
     input logic rst_n,
@@ -163,8 +164,8 @@ module lrc_tag_tracker
   logic        [               2:0] r_status;
   logic                             r_is_config;
   logic                             r_split;
-  logic        [              12:0] r_base0;
-  logic        [              12:0] r_base1;
+  logic        [      POS_BITS-1:0] r_base0;
+  logic        [      POS_BITS-1:0] r_base1;
   logic        [               4:0] r_first_dw;
   logic        [               5:0] r_length;
   logic        [TAG_INDEX_BITS-1:0] b_query_tag;

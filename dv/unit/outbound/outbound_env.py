@@ -220,8 +220,9 @@ class Model:
 class Tb:
     def __init__(self, dut, seed=1, p_ready_rate=1.0, np_ready_rate=1.0, mps=1,
                  cpl_latency=(20, 80), split_rate=0.5, timeout=200_000, crs_retry_count=3,
-                 use_master=False, bad_rate=0.02, duplicate_rate=0.01):
+                 use_master=False, bad_rate=0.02, duplicate_rate=0.01, ring_dw=RING_DW):
         self.dut = dut
+        self.ring_dw = ring_dw
         self.use_master = use_master
         self.debug = False
         self.rng = random.Random(seed)
@@ -283,7 +284,7 @@ class Tb:
         self.release_queue = deque()
         self.ahead_pending = deque()
         self.release_hold = 0
-        self.ring = [0] * RING_DW
+        self.ring = [0] * ring_dw
         self.ring_write = 0
         self.ring_reads = deque()
         self.lookup_pending = []
@@ -711,16 +712,16 @@ class Tb:
                 if ok:
                     position = self.ring_write
                     free = int(dut.ring_free_ptr.value)
-                    used = (self.ring_write - free) % (2 * RING_DW)
-                    self.check(used + len(c["data"]) <= RING_DW, "completion ring overflow")
+                    used = (self.ring_write - free) % (2 * self.ring_dw)
+                    self.check(used + len(c["data"]) <= self.ring_dw, "completion ring overflow")
                     for n, word in enumerate(c["data"]):
-                        self.ring[(position + n) % RING_DW] = word
+                        self.ring[(position + n) % self.ring_dw] = word
                         block = (c.get("address", -64) + 4 * n) & ~63
                         if block in self.ring_poison:
-                            self.bad_lines.add(((position + n) % RING_DW) // 16)
+                            self.bad_lines.add(((position + n) % self.ring_dw) // 16)
                     for n in range(len(c["data"])):
                         self.ring_poison.pop((c.get("address", -64) + 4 * n) & ~63, None)
-                    self.ring_write = (self.ring_write + len(c["data"])) % (2 * RING_DW)
+                    self.ring_write = (self.ring_write + len(c["data"])) % (2 * self.ring_dw)
                     c["ring_pos"] = position
                     c.pop("ahead_cycle", None)
                     self.release_queue.append(c)
@@ -819,12 +820,12 @@ class Tb:
             _, line, second = self.ring_reads.popleft()
             value = 0
             for j in range(32):
-                value |= self.ring[(line * 16 + j) % RING_DW] << (32 * j)
+                value |= self.ring[(line * 16 + j) % self.ring_dw] << (32 * j)
             dut.ring_data_valid.value = 1
             dut.ring_data.value = value
             flags = 0
             for half, used in ((0, True), (1, second)):
-                bad = (line + half) % (RING_DW // 16)
+                bad = (line + half) % (self.ring_dw // 16)
                 if used and bad in self.bad_lines:
                     # one uncorrectable word, reported on the first read of the line only
                     self.bad_lines.discard(bad)
@@ -839,8 +840,10 @@ class Tb:
                                int(r.flight_valid.value), int(r.planned.value), int(r.plan_push.value),
                                int(r.mode.value), int(r.tag_active.value))
         if dut.ring_read_valid.value:
-            self.ring_reads.append((self.cycle + 1, int(dut.ring_read_line.value),
-                                    bool(dut.ring_read_second.value)))
+            line = int(dut.ring_read_line.value)
+            # lrc_ring asserts that no line number reaches past its size
+            self.check(line < self.ring_dw // 16, f"ring read of line {line} in a ring of {self.ring_dw // 16}")
+            self.ring_reads.append((self.cycle + 1, line, bool(dut.ring_read_second.value)))
 
     # -- lrc_cfg stand-in ------------------------------------------------------------
     def config_space(self):

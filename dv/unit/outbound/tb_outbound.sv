@@ -2,7 +2,9 @@
 module tb_outbound
   import lrc_pkg::*;
   import lrc_outbound_pkg::*;
-(
+#(
+    parameter bit REDUCED = 1'b0  // LRC_FORMAL_CONFIG instead of the default
+) (
     input  logic                         clk,
     input  logic                         rst_n,
     // settings
@@ -108,7 +110,7 @@ module tb_outbound
     output logic [          127:0]       err_log_hdr
 );
 
-  localparam lrc_config_t CFG = LRC_DEFAULT_CONFIG;
+  localparam lrc_config_t CFG = REDUCED ? LRC_FORMAL_CONFIG : LRC_DEFAULT_CONFIG;
   localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags);
 
   // ===========================================================================
@@ -219,6 +221,8 @@ module tb_outbound
   logic                              reissue_ready;
   logic         [TAG_INDEX_BITS-1:0] reissue_tag;
   logic                              outbound_busy;
+  logic         [  CFG.num_tags-1:0] tracker_expired;
+  logic         [  TAG_INDEX_BITS:0] tracker_quarantine;
 
   assign cfg_answer.valid = cfg_answer_valid;
   assign cfg_answer.rdata = cfg_answer_rdata;
@@ -322,7 +326,7 @@ module tb_outbound
       .np_sent_tag       (np_sent_tag),
       .np_cancel_valid   (np_cancel_valid),
       .np_cancel_tag     (np_cancel_tag),
-      .tag_expired       (tag_expired),
+      .tag_expired       (tracker_expired),
       .cpl_lookup        (cpl_lookup),
       .cpl_match         (cpl_match),
       .cpl_release_valid (release_valid),
@@ -333,7 +337,7 @@ module tb_outbound
       .cpl_ring_data     (cpl_ring_data),
       .cpl_ring_free_ptr (ring_free_ptr),
       .outbound_answered (outbound_answered),
-      .quarantine_count  (quarantine_count),
+      .quarantine_count  (tracker_quarantine),
       .err               (tracker_err),
       .rd_tag_valid      (rd_tag_valid),
       .rd_tag            (rd_tag),
@@ -381,5 +385,9 @@ module tb_outbound
   assign err_timeout     = tracker_err.set[ERR_CPL_TIMEOUT];
   assign err_unexpected  = tracker_err.set[ERR_UNEXPECTED_CPL];
   assign err_log_hdr     = tracker_err.log_hdr;
+
+  // the reduced configuration has fewer tags
+  assign tag_expired      = 256'(tracker_expired);
+  assign quarantine_count = 9'(tracker_quarantine);
 
 endmodule

@@ -25,3 +25,9 @@ def test_outbound(module):
     run("tb_outbound", f"unit.outbound.{module}", "outbound",
         sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"],
         test_dir=BUILD / f"outbound_{module.removeprefix('cocotb_')}")
+
+
+def test_outbound_reduced():
+    run("tb_outbound", "unit.outbound.cocotb_outbound_reduced", "outbound_reduced",
+        sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"],
+        parameters={"REDUCED": 1}, test_dir=BUILD / "outbound_reduced_run")
