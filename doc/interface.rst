@@ -219,7 +219,10 @@ all-ones read data, without a TLP. Posted
 writes get their B when their TLP enters the P queue. I/O and configuration
 writes get their B from their completion. A configuration read that ends in
 UR, or in CRS after the programmed number of retries, returns all-ones with
-OKAY. A read that times out or is answered during containment returns SLVERR
+OKAY. With CRS Software Visibility Enable set in Root Control, a configuration
+read that includes both Vendor ID bytes is not re-issued after CRS. It returns
+0001h in the Vendor ID and all-ones in its other bytes, with OKAY. A read that
+times out or is answered during containment returns SLVERR
 and all-ones data. Every request gets exactly one response, within the
 programmed completion timeout plus 64 cycles when RREADY and BREADY are high.
 

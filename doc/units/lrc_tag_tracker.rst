@@ -49,7 +49,7 @@ The ports shared with lrc_axi_out are listed in its own table.
      - core clock, asynchronous active-low reset
    * - ``settings``
      - in
-     - ``requester_id``, ``ten_bit_tag_enable``, ``cpl_timeout_cycles`` (a zero is taken as 26,650,000, 50 ms), ``crs_retry_count`` (zero sends no re-issue)
+     - ``requester_id``, ``ten_bit_tag_enable``, ``cpl_timeout_cycles`` (a zero is taken as 26,650,000, 50 ms), ``crs_retry_count`` (zero sends no re-issue), ``crs_visible`` (CRS Software Visibility Enable)
    * - ``drain``
      - in
      - ``drain`` answers everything with SLVERR; ``link_reset`` returns tags, quarantine and ring accounting to reset values. Both are registered at the input and act one cycle later
@@ -244,6 +244,14 @@ left is worked out at the take and after each retry, from
 ``crs_retry_count`` as it is then, so a new count reaches a waiting request
 at its next retry.
 
+A configuration read whose bytes include both Vendor ID bytes (register 0,
+byte enables 0 and 1) is marked at its take. With ``crs_visible`` set, such a
+read is not re-issued. Its CRS ends the tag, and the read returns 0001h in the
+Vendor ID and all-ones in the other bytes, with OKAY. The enable is sampled at
+the take and after each retry, together with the retry count, so a read
+re-issued while the enable was clear takes the visible answer from its next
+CRS on. Every other configuration request keeps the re-issue.
+
 Order lists
 -----------
 
@@ -292,7 +300,7 @@ registered read.
      - checked against a first piece and used for its ring base in the release cycle
    * - non-posted tag flags
      - flops, one bit per non-posted tag
-     - write, may be re-issued after CRS, re-issued before
+     - write, may be re-issued after CRS, re-issued before, Vendor ID read, CRS answered with the Vendor ID value
    * - request fields
      - four register files, 256 by 45 bits (two ``fakeregfile_128x64`` each)
      - kind, configuration flag, lower address, byte count, length and the piece shapes worked out at the take. Three copies serve the lookups and one the read engine
@@ -523,6 +531,8 @@ each tag it decides:
      - all-ones, SLVERR, the tag is freed
    * - complete, with EP set in any of its completions
      - all-ones, SLVERR
+   * - complete with CRS, configuration read of both Vendor ID bytes, ``crs_visible`` set at its last take or retry
+     - 0001h in the Vendor ID, all-ones in the other bytes, OKAY
    * - complete with UR, or CRS after the retries, configuration request
      - all-ones, OKAY
    * - complete with another status
@@ -1147,6 +1157,8 @@ Python model of the rules above.
      - nine drains, each over one 4-tag read whose completions are released while the planner times out its tags. The first measures when the planner starts, and the other eight are shifted by one more cycle each. Releases land in the planner's decision cycle and in the cycle its timeout reaches the table. Every read SLVERR, and no tag left before each link reset
    * - ``test_wrap_at_page_end``
      - WRAP reads of 2 to 16 beats and every size whose wrap region ends at the end of a 4 KB page, from several starts in the region, then the same shapes inside the page. Every beat OKAY with the data of its own address
+   * - ``test_crs_visible_vendor_id``
+     - with ``crs_visible`` set, 4-byte and 2-byte Vendor ID reads of Type 0 and Type 1 targets that answer CRS are sent once and return 0001h with all-ones, while reads of one Vendor ID byte, of bytes 2 and 3 and of other registers are re-issued ``crs_retry_count`` times and return all-ones. With the enable clear the Vendor ID read is re-issued as well
    * - ``test_reduced_ring_lines`` (``LRC_FORMAL_CONFIG``)
      - forty 64-byte reads one at a time, then forty reads of up to four beats, around the 1 KB completion ring. Every answer OKAY with data and every ring read line inside the ring
    * - ``test_take_during_walk``

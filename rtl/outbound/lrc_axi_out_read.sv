@@ -345,6 +345,8 @@ module lrc_axi_out_read
       take_info.byte_count = 8'd4;
       take_info.length     = 6'd1;
       take_info.beats      = 8'd1;
+      take_info.vendor_id  = gen_kind == WIN_CFG && gen_address[11:2] == '0 &&
+                             piece.first_be[1:0] == 2'b11;
     end
   end
 

@@ -60,6 +60,7 @@ package lrc_outbound_pkg;
     logic [7:0]    byte_count;     // 1 to 128
     logic [5:0]    length;         // DW, 1 to 32
     logic [7:0]    beats;          // R beats this tag supplies, 1 to 128
+    logic          vendor_id;      // configuration read of both Vendor ID bytes
   } tag_info_t;
 
   // An I/O or configuration write waiting for its tag

@@ -63,6 +63,7 @@ module lrc_tag_read_plan
     input  logic                              tag_complete,
     input  logic         [               2:0] tag_status,
     input  logic                              tag_is_config,
+    input  logic                              tag_crs_vendor,       // CRS gives the Vendor ID value
     input  logic                              tag_split,
     input  logic         [      POS_BITS-1:0] tag_base0,
     input  logic         [      POS_BITS-1:0] tag_base1,
@@ -86,6 +87,7 @@ module lrc_tag_read_plan
 
   localparam int unsigned LINE_BITS = POS_BITS - DW_INDEX_BITS;
   localparam logic [8:0] LINE_MASK = cpl_line_mask(CFG.cpl_ring_bytes);
+  localparam logic [31:0] CRS_VENDOR_DATA = 32'hFFFF_0001;  // Vendor ID 0001h, other bytes all-ones
 
   // ===========================================================================
   // CURRENT REQUEST
@@ -183,13 +185,16 @@ module lrc_tag_read_plan
   mode_e                      tag_mode;
   logic  [               1:0] tag_resp;
   logic                       tag_finish;
+  logic                       tag_vendor;
   mode_e                      decide_mode;
   logic  [               1:0] decide_resp;
   logic                       decide_finish;
   logic                       decide_timeout;
+  logic                       decide_vendor;  // CRS answered with the Vendor ID value
   mode_e                      mode;
   logic  [               1:0] mode_resp;
   logic                       mode_finish;
+  logic                       mode_vendor;
 
   // The table registers its answers, so it is asked one cycle ahead: for the
   // tag about to become current, or for the next piece's tag once the current
@@ -239,6 +244,7 @@ module lrc_tag_read_plan
     decide_resp    = AXI_RESP_OKAY;
     decide_finish  = 1'b0;
     decide_timeout = 1'b0;
+    decide_vendor  = 1'b0;
     if (cur_valid) begin
       if (cur_phantom || busy_walked) begin
         decide_mode = MODE_ERROR;
@@ -256,6 +262,7 @@ module lrc_tag_read_plan
           decide_mode = MODE_ERROR;
           decide_resp = (tag_is_config && (tag_status == CPL_UR || tag_status == CPL_CRS))
                         ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+          decide_vendor = tag_is_config && tag_status == CPL_CRS && tag_crs_vendor;
         end
       end else if (req_expired || req_failed || drain_active) begin
         decide_mode    = MODE_ERROR;
@@ -268,6 +275,7 @@ module lrc_tag_read_plan
   assign mode        = tag_active ? tag_mode : decide_mode;
   assign mode_resp   = tag_active ? tag_resp : decide_resp;
   assign mode_finish = tag_active ? tag_finish : decide_finish;
+  assign mode_vendor = tag_active ? tag_vendor : decide_vendor;
 
   // ===========================================================================
   // RING LINES FOR A DATA BEAT
@@ -423,6 +431,10 @@ module lrc_tag_read_plan
         plan.source = (mode == MODE_DATA) ? SOURCE_RING : SOURCE_ONES;
         plan.resp   = (mode == MODE_DATA) ? AXI_RESP_OKAY : mode_resp;
         plan.finish = tag_boundary && mode_finish;
+        if (mode == MODE_ERROR && mode_vendor) begin
+          plan.source     = SOURCE_LOCAL;
+          plan.local_data = CRS_VENDOR_DATA;
+        end
       end
     endcase
   end
@@ -465,6 +477,7 @@ module lrc_tag_read_plan
       tag_mode     <= MODE_WAIT;
       tag_resp     <= AXI_RESP_OKAY;
       tag_finish   <= 1'b0;
+      tag_vendor   <= 1'b0;
       held_low     <= '0;
       held_high    <= '0;
       direct_fill  <= 1'b0;
@@ -489,6 +502,7 @@ module lrc_tag_read_plan
         tag_mode   <= decide_mode;
         tag_resp   <= decide_resp;
         tag_finish <= decide_finish;
+        tag_vendor <= decide_vendor;
         held_low   <= stored_low;
         held_high  <= stored_high;
       end
@@ -537,6 +551,7 @@ module lrc_tag_read_plan
         tag_mode     <= MODE_DATA;
         tag_resp     <= AXI_RESP_OKAY;
         tag_finish   <= 1'b1;
+        tag_vendor   <= 1'b0;
         direct_fill  <= 1'b1;
         direct_beat  <= 1'b1;
         direct_held  <= direct_lines;

@@ -50,6 +50,7 @@ module lrc_tag_table
     output logic                              r_complete,
     output logic         [               2:0] r_status,
     output logic                              r_is_config,
+    output logic                              r_crs_vendor,       // CRS gives the Vendor ID value
     output logic                              r_split,
     output logic         [      POS_BITS-1:0] r_base0,
     output logic         [      POS_BITS-1:0] r_base1,
@@ -121,6 +122,8 @@ module lrc_tag_table
   logic [ NP_TAGS-1:0] np_write;
   logic [ NP_TAGS-1:0] retry_left;  // a configuration request that a CRS re-issues
   logic [ NP_TAGS-1:0] retried;
+  logic [ NP_TAGS-1:0] vendor_read;  // a configuration read of both Vendor ID bytes
+  logic [ NP_TAGS-1:0] crs_vendor;  // a CRS ends it with the Vendor ID answer
   logic [         6:0] lower                                                       [NUM_TAGS];
 
   assign tag_expired = expired;
@@ -307,14 +310,16 @@ module lrc_tag_table
   logic [RING_PTR_BITS-1:0] release_returned_dw;
   logic                     retry_update;
   tag_t                     retry_tag;
+  np_index_t                retry_index;
   logic                     retry_still_left;
   logic                     cancel_ok;
   tag_t                     cancel_tag;
   tag_t                     sent_tag;
 
-  assign cancel_tag = tag_index(np_cancel_tag);
-  assign sent_tag   = tag_index(np_sent_tag);
-  assign cancel_ok  = np_cancel_valid && expired[cancel_tag];
+  assign retry_index = np_index(retry_tag);
+  assign cancel_tag  = tag_index(np_cancel_tag);
+  assign sent_tag    = tag_index(np_sent_tag);
+  assign cancel_ok   = np_cancel_valid && expired[cancel_tag];
 
   lrc_tag_table_release #(
       .CFG(CFG)
@@ -488,6 +493,8 @@ module lrc_tag_table
       np_write    <= '0;
       retry_left  <= '0;
       retried     <= '0;
+      vendor_read <= '0;
+      crs_vendor  <= '0;
       for (int t = 0; t < NUM_TAGS; t++) begin
         lower[t] <= '0;
       end
@@ -530,9 +537,12 @@ module lrc_tag_table
       end
       for (int n = 0; n < NP_TAGS; n++) begin
         if (take_each[NP_BASE+n]) begin
-          np_write[n]   <= info.kind == KIND_NP_WRITE;
-          retry_left[n] <= info.is_config && settings.crs_retry_count != '0;
-          retried[n]    <= 1'b0;
+          np_write[n]    <= info.kind == KIND_NP_WRITE;
+          retry_left[n]  <= info.is_config && settings.crs_retry_count != '0 &&
+                            !(info.vendor_id && settings.crs_visible);
+          retried[n]     <= 1'b0;
+          vendor_read[n] <= info.vendor_id;
+          crs_vendor[n]  <= info.vendor_id && settings.crs_visible;
         end
       end
       if (collect) begin
@@ -568,8 +578,10 @@ module lrc_tag_table
         reissue_held <= 1'b0;
       end
       if (retry_update) begin
-        retry_left[np_index(retry_tag)] <= retry_still_left;
-        retried[np_index(retry_tag)]    <= 1'b1;
+        retry_left[retry_index] <= retry_still_left &&
+                                   !(vendor_read[retry_index] && settings.crs_visible);
+        retried[retry_index]    <= 1'b1;
+        crs_vendor[retry_index] <= vendor_read[retry_index] && settings.crs_visible;
       end
 
       // finished tags
@@ -613,6 +625,19 @@ module lrc_tag_table
   // ===========================================================================
   logic base0_write;
   logic base1_write;
+  logic crs_vendor_q;
+
+  // The Vendor ID mark changes only at a take or a re-issue, and the planner
+  // decides only complete tags, so the registered read needs no bypass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crs_vendor_q <= 1'b0;
+    end else begin
+      crs_vendor_q <= r_query_tag >= tag_t'(NP_BASE) && crs_vendor[np_index(r_query_tag)];
+    end
+  end
+
+  assign r_crs_vendor = crs_vendor_q;
 
   assign base0_write = rel_accept && !rel_crs_retry && !rel_second && !flush;
   assign base1_write = rel_accept && !rel_crs_retry && rel_second && !flush;

@@ -163,6 +163,7 @@ module lrc_tag_tracker
   logic                             r_complete;
   logic        [               2:0] r_status;
   logic                             r_is_config;
+  logic                             r_crs_vendor;
   logic                             r_split;
   logic        [      POS_BITS-1:0] r_base0;
   logic        [      POS_BITS-1:0] r_base1;
@@ -235,6 +236,7 @@ module lrc_tag_tracker
       .r_complete       (r_complete),
       .r_status         (r_status),
       .r_is_config      (r_is_config),
+      .r_crs_vendor     (r_crs_vendor),
       .r_split          (r_split),
       .r_base0          (r_base0),
       .r_base1          (r_base1),
@@ -309,6 +311,7 @@ module lrc_tag_tracker
       .tag_complete  (r_complete),
       .tag_status    (r_status),
       .tag_is_config (r_is_config),
+      .tag_crs_vendor(r_crs_vendor),
       .tag_split     (r_split),
       .tag_base0     (r_base0),
       .tag_base1     (r_base1),

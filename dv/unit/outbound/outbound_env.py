@@ -160,6 +160,7 @@ class Model:
         self.device = device
         self.local = local_config
         self.crs_retry_count = crs_retry_count
+        self.crs_visible = False  # CRS Software Visibility Enable
         self.drain = False
         self.dead = False
         self.dead_ranges = []  # (low, high) memory the device answers only after the timeout
@@ -189,10 +190,15 @@ class Model:
         route = ecam_route(translated)
         register = (translated >> 2) & 0x3FF
         bdf = (translated >> 12) & 0xFFFF
+        # A read of both Vendor ID bytes that ends in CRS with visibility
+        # enabled returns 0001h there and all-ones in its other bytes.
+        vendor_id = register == 0 and 0 in lanes and 1 in lanes
         if route == "local":
             value = self.local.get(register, 0)
         elif route == "ones":
             value = 0xFFFFFFFF
+        elif self.crs_visible and vendor_id and bdf not in self.device.absent and self.device.crs[bdf] > 0:
+            value = 0xFFFF0001
         elif bdf in self.device.absent or self.device.crs[bdf] > self.crs_retry_count:
             value = 0xFFFFFFFF
         else:
@@ -319,6 +325,7 @@ class Tb:
         dut.ten_bit_tag_enable.value = 0
         dut.cpl_timeout_cycles.value = self.timeout
         dut.crs_retry_count.value = self.crs_retry_count
+        dut.crs_visible.value = 0
         dut.drain_drain.value = 0
         dut.drain_link_reset.value = 0
         for name in ["p_ready", "np_ready", "np_sent_valid", "np_sent_tag", "np_cancel_valid",

@@ -21,6 +21,7 @@ module tb_outbound
     input  logic                         ten_bit_tag_enable,
     input  logic [           31:0]       cpl_timeout_cycles,
     input  logic [            7:0]       crs_retry_count,
+    input  logic                         crs_visible,
     input  logic                         drain_drain,
     input  logic                         drain_link_reset,
     // AXI subordinate
@@ -131,6 +132,7 @@ module tb_outbound
     settings.ten_bit_tag_enable = ten_bit_tag_enable;
     settings.cpl_timeout_cycles = cpl_timeout_cycles;
     settings.crs_retry_count    = crs_retry_count;
+    settings.crs_visible        = crs_visible;
     for (int i = 0; i < NUM_WINDOWS; i++) begin
       settings.window[i].enable = win_enable[i];
       settings.window[i].kind   = window_kind_e'(win_kind[i]);
