@@ -49,7 +49,7 @@ The ports shared with lrc_axi_out are listed in its own table.
      - core clock, asynchronous active-low reset
    * - ``settings``
      - in
-     - ``requester_id``, ``ten_bit_tag_enable``, ``cpl_timeout_cycles`` (a zero is taken as 26,650,000, 50 ms), ``crs_retry_count`` (zero sends no re-issue), ``crs_visible`` (CRS Software Visibility Enable)
+     - ``requester_id``, ``ten_bit_tag_enable``, ``cpl_timeout_cycles`` (at most 7FFF_FFFFh, a zero is taken as 26,650,000, 50 ms), ``crs_retry_count`` (zero sends no re-issue), ``crs_visible`` (CRS Software Visibility Enable)
    * - ``drain``
      - in
      - ``drain`` answers everything with SLVERR; ``link_reset`` returns tags, quarantine and ring accounting to reset values. Both are registered at the input and act one cycle later
@@ -631,6 +631,13 @@ expired read is ready, and ready reads are served oldest first. AR acceptance
 is paced, so each request's last beat leaves within the timeout plus 64
 cycles of its acceptance while RREADY and BREADY stay high.
 
+Deadlines are compared with ``now`` by the sign of their 32-bit difference:
+the slot expiry in ``lrc_id_order``, the planner's own expiry check and the
+gap of the load rule. The timeout is at most 7FFF_FFFFh cycles, so a read
+deadline lies at most 2^31 - 10 cycles after its acceptance. Assertions check
+that every read budget stays below 2^31 and that an expired slot, an expired
+planner request and a negative gap stay so until they leave.
+
 In a timeout storm every read is answered at its expiry, and its slot turns
 ready one cycle after the deadline, at acceptance + T - 7 - beats. An AR of L
 beats is accepted no sooner than L cycles after the one before it, so a read
@@ -984,6 +991,14 @@ Decisions and limits
   gives them. A pacing that let a long AR in right behind a short live one
   would need the earliest deadline of all older tickets instead of the
   oldest ticket's.
+- A completion timeout lowered while reads are outstanding gives later reads
+  earlier deadlines than older ones. An expired read is exempt from the load
+  rule, so on another ID it is answered at its own expiry. Behind an older
+  read of its own ID it waits for that read, as AXI order requires, and its
+  answer can then come later than its own timeout plus 64 cycles.
+- The expiry compares wrap for a read that is still unanswered about 2^31
+  cycles (4 s) after its deadline, which only a host that holds RREADY low
+  that long can cause. Its slot then counts as not expired again.
 - The three oldest-of-set picks of the ready candidates cost two more 64 by 64
   AND and reduction blocks than a frozen pick would. The predecessor links cost
   64 by 6 flops and a 64 to 1 select per slot for the candidate bit of its
@@ -1159,6 +1174,8 @@ Python model of the rules above.
      - WRAP reads of 2 to 16 beats and every size whose wrap region ends at the end of a 4 KB page, from several starts in the region, then the same shapes inside the page. Every beat OKAY with the data of its own address
    * - ``test_crs_visible_vendor_id``
      - with ``crs_visible`` set, 4-byte and 2-byte Vendor ID reads of Type 0 and Type 1 targets that answer CRS are sent once and return 0001h with all-ones, while reads of one Vendor ID byte, of bytes 2 and 3 and of other registers are re-issued ``crs_retry_count`` times and return all-ones. With the enable clear the Vendor ID read is re-issued as well
+   * - ``test_timeout_ceiling``, ``test_timeout_default``
+     - reads and writes at the 7FFF_FFFFh timeout ceiling, and at the default for a zero setting. Every read OKAY with data, no timeout report, no quarantine
    * - ``test_reduced_ring_lines`` (``LRC_FORMAL_CONFIG``)
      - forty 64-byte reads one at a time, then forty reads of up to four beats, around the 1 KB completion ring. Every answer OKAY with data and every ring read line inside the ring
    * - ``test_take_during_walk``

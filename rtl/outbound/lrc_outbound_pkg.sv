@@ -8,7 +8,7 @@ package lrc_outbound_pkg;
   localparam int unsigned ID_BITS = 16;  // AXI ID as carried here, upper bits zero
   localparam int unsigned BLOCK_DW = 32;
   localparam int unsigned ANSWER_MARGIN = 24;  // cycles, acceptance and answer pipelines twice
-  localparam logic [31:0] DEFAULT_TIMEOUT = 32'd26_650_000;  // 50 ms at 533 MHz
+  localparam logic [31:0] DEFAULT_TIMEOUT = 32'd26_650_000;  // 50 ms at 533 MHz, below 2^31
 
   // Completion ring positions are DW indexes inside the configured ring, and
   // its lines hold 16 DWs. The line field of a ring read is sized for the

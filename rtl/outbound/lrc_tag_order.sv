@@ -761,6 +761,16 @@ module lrc_tag_order
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         live[s] && !head[s] |-> live[previous[s]] && ids[previous[s]] == ids[s]);
   end
+
+  // Expiry is the sign of a 32-bit difference from now, so a deadline lies
+  // less than 2^31 cycles after its acceptance, and the difference must not
+  // wrap while the slot waits past it.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) accept |-> !budget[31]);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_expiry_check
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        expired[s] && !(retire_valid && retire_slot == slot_t'(s)) |=> expired[s]);
+  end
 `endif
 
 endmodule

@@ -80,6 +80,10 @@ module lrc_tag_order_fit #(
   ) |=> gap == $past(
       gap
   ) - 32'd1);
+
+  // the sign of the gap is its expiry, so it never turns back once negative
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      gap_open && gap[31] && $stable(oldest_open) && $stable(oldest_deadline) |=> gap[31]);
 `endif
 
 endmodule

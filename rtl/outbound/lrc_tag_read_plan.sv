@@ -681,6 +681,11 @@ module lrc_tag_read_plan
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ring_go == (can_plan && req_now.answer == ANSWER_TAGS && mode == MODE_DATA));
 
+  // The expiry compare takes the sign of now less the deadline, so an expiry
+  // must hold until the request leaves.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      req_valid && req_expired && !load && !direct_take && !(planned && last_beat) |=> req_expired);
+
   // a walked piece never reaches the table
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       busy_walked && cur_valid && !tag_active |-> !timeout_valid && !pass_valid && !ring_issue);

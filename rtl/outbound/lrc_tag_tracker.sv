@@ -477,6 +477,9 @@ module lrc_tag_tracker
   // a late release finds the table ready
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rel_valid |-> table_ready);
 
+  // deadlines are compared by the sign of a 32-bit difference
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !timeout_cycles[31]);
+
   // quarantined tags stay below the tag count
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       quarantine_count <= (TAG_INDEX_BITS + 1)'(CFG.num_tags));
