@@ -226,10 +226,13 @@ writes get their B from their completion. An I/O or configuration write whose
 strobes are all zero is sent with First DW BE 0000b and answered from its
 completion. A configuration read that ends in
 UR, or in CRS after the programmed number of retries, returns all-ones with
-OKAY. A memory or I/O read whose completion has status UR or CA, or has EP
-set, returns SLVERR and all-ones on the beats of that completion's tag. UR and
-CA completions are not logged, and a poisoned one is logged as Poisoned TLP.
-A read that times out or is answered during containment returns SLVERR
+OKAY. With CRS Software Visibility Enable set in Root Control, a configuration
+read that includes both Vendor ID bytes is not re-issued after CRS. It returns
+0001h in the Vendor ID and all-ones in its other bytes, with OKAY. A memory or
+I/O read whose completion has status UR or CA, or has EP set, returns SLVERR
+and all-ones on the beats of that completion's tag. UR and CA completions are
+not logged, and a poisoned one is logged as Poisoned TLP. A read that times
+out or is answered during containment returns SLVERR
 and all-ones data. Every request gets exactly one response, within the
 programmed completion timeout plus 64 cycles when RREADY and BREADY are high.
 The bound uses the timeout in force at the request's handshake. A request can
@@ -237,9 +240,9 @@ also wait for an older request of its ID and is then answered within that
 request's bound.
 A write's bound is counted from its AW handshake and grows by one cycle for
 every cycle before its last W handshake in which WVALID is low, because its
-deadline is paused in those cycles. A write whose W data the host holds back is answered after its
-last W beat, with OKAY when nothing else failed, and never triggers
-containment.
+deadline is paused in those cycles. A write whose W data the host holds back
+is answered after its last W beat, with OKAY when nothing else failed, and
+never triggers containment.
 
 Where requests meet
 -------------------

@@ -49,7 +49,7 @@ The ports shared with lrc_axi_out are listed in its own table.
      - core clock, asynchronous active-low reset
    * - ``settings``
      - in
-     - ``requester_id``, ``ten_bit_tag_enable``, ``cpl_timeout_cycles`` (a zero is taken as 26,650,000, 50 ms), ``crs_retry_count`` (zero sends no re-issue)
+     - ``requester_id``, ``ten_bit_tag_enable``, ``cpl_timeout_cycles`` (at most 7FFF_FFFFh, a zero is taken as 26,650,000, 50 ms), ``crs_retry_count`` (zero sends no re-issue), ``crs_visible`` (CRS Software Visibility Enable)
    * - ``drain``
      - in
      - ``drain`` answers everything with SLVERR; ``link_reset`` returns tags, quarantine and ring accounting to reset values. Both are registered at the input and act one cycle later
@@ -232,7 +232,10 @@ Releases and CRS
 
 A release records the ring position of the first payload DW, less the DW offset
 of the completion inside its block, so the read engine finds every DW of a tag
-with one add. The release of data must follow the previous one in the ring
+with one add. Positions are DW indexes inside the configured ring (13 bits for
+the 32 KB ring, 8 bits for the 1 KB ring of ``LRC_FORMAL_CONFIG``), so every
+sum wraps at the ring size and a line number never carries bits above the
+ring's own lines. The release of data must follow the previous one in the ring
 (this is asserted). A CRS completion of a configuration request whose tag has
 been retried fewer than ``crs_retry_count`` times is not recorded. The tag goes
 back to not sent and lrc_axi_out sends the stored request again with the same
@@ -240,6 +243,14 @@ tag. After the last retry the CRS ends the tag like UR. Whether a retry is
 left is worked out at the take and after each retry, from
 ``crs_retry_count`` as it is then, so a new count reaches a waiting request
 at its next retry.
+
+A configuration read whose bytes include both Vendor ID bytes (register 0,
+byte enables 0 and 1) is marked at its take. With ``crs_visible`` set, such a
+read is not re-issued. Its CRS ends the tag, and the read returns 0001h in the
+Vendor ID and all-ones in the other bytes, with OKAY. The enable is sampled at
+the take and after each retry, together with the retry count, so a read
+re-issued while the enable was clear takes the visible answer from its next
+CRS on. Every other configuration request keeps the re-issue.
 
 Order lists
 -----------
@@ -289,7 +300,7 @@ registered read.
      - checked against a first piece and used for its ring base in the release cycle
    * - non-posted tag flags
      - flops, one bit per non-posted tag
-     - write, may be re-issued after CRS, re-issued before
+     - write, may be re-issued after CRS, re-issued before, Vendor ID read, CRS answered with the Vendor ID value
    * - request fields
      - four register files, 256 by 45 bits (two ``fakeregfile_128x64`` each)
      - kind, configuration flag, lower address, byte count, length and the piece shapes worked out at the take. Three copies serve the lookups and one the read engine
@@ -309,7 +320,7 @@ registered read.
      - register file, 8 by 8 bits (flops behind the wrapper)
      - retries of each non-posted tag
    * - ring bases
-     - two register files, 256 by 13 bits (flops behind the wrapper)
+     - two register files, 256 by 13 bits at the 32 KB ring (flops behind the wrapper)
      - ring position of the first and of the second piece
    * - completion records
      - register file, 1,024 by 16 bits (eight ``fakeregfile_128x64``)
@@ -520,6 +531,8 @@ each tag it decides:
      - all-ones, SLVERR, the tag is freed
    * - complete, with EP set in any of its completions
      - all-ones, SLVERR
+   * - complete with CRS, configuration read of both Vendor ID bytes, ``crs_visible`` set at its last take or retry
+     - 0001h in the Vendor ID, all-ones in the other bytes, OKAY
    * - complete with UR, or CRS after the retries, configuration request
      - all-ones, OKAY
    * - complete with another status
@@ -628,6 +641,13 @@ per R beat. The 64 cycles after it are left to the reads queued ahead. An
 expired read is ready, and ready reads are served oldest first. AR acceptance
 is paced, so each request's last beat leaves within the timeout plus 64
 cycles of its acceptance while RREADY and BREADY stay high.
+
+Deadlines are compared with ``now`` by the sign of their 32-bit difference:
+the slot expiry in ``lrc_id_order``, the planner's own expiry check and the
+gap of the load rule. The timeout is at most 7FFF_FFFFh cycles, so a read
+deadline lies at most 2^31 - 10 cycles after its acceptance. Assertions check
+that every read budget stays below 2^31 and that an expired slot, an expired
+planner request and a negative gap stay so until they leave.
 
 In a timeout storm every read is answered at its expiry, and its slot turns
 ready one cycle after the deadline, at acceptance + T - 7 - beats. An AR of L
@@ -988,6 +1008,14 @@ Decisions and limits
   gives them. A pacing that let a long AR in right behind a short live one
   would need the earliest deadline of all older tickets instead of the
   oldest ticket's.
+- A completion timeout lowered while reads are outstanding gives later reads
+  earlier deadlines than older ones. An expired read is exempt from the load
+  rule, so on another ID it is answered at its own expiry. Behind an older
+  read of its own ID it waits for that read, as AXI order requires, and its
+  answer can then come later than its own timeout plus 64 cycles.
+- The expiry compares wrap for a read that is still unanswered about 2^31
+  cycles (4 s) after its deadline, which only a host that holds RREADY low
+  that long can cause. Its slot then counts as not expired again.
 - The three oldest-of-set picks of the ready candidates cost two more 64 by 64
   AND and reduction blocks than a frozen pick would. The predecessor links cost
   64 by 6 flops and a 64 to 1 select per slot for the candidate bit of its
@@ -1155,6 +1183,14 @@ Python model of the rules above.
      - timeout 1,024, 4-tag reads to a device whose completions are held and then released one per cycle. A first read measures when the walk reaches its tags, and six more are shifted by one more cycle each against it. Releases land in the cycle the walk times out their tag and in the cycle that timeout reaches the table. Every read SLVERR with one report, and no tag allocated, counted or quarantined at the end
    * - ``test_release_at_planner_timeout``
      - nine drains, each over one 4-tag read whose completions are released while the planner times out its tags. The first measures when the planner starts, and the other eight are shifted by one more cycle each. Releases land in the planner's decision cycle and in the cycle its timeout reaches the table. Every read SLVERR, and no tag left before each link reset
+   * - ``test_wrap_at_page_end``
+     - WRAP reads of 2 to 16 beats and every size whose wrap region ends at the end of a 4 KB page, from several starts in the region, then the same shapes inside the page. Every beat OKAY with the data of its own address
+   * - ``test_crs_visible_vendor_id``
+     - with ``crs_visible`` set, 4-byte and 2-byte Vendor ID reads of Type 0 and Type 1 targets that answer CRS are sent once and return 0001h with all-ones, while reads of one Vendor ID byte, of bytes 2 and 3 and of other registers are re-issued ``crs_retry_count`` times and return all-ones. With the enable clear the Vendor ID read is re-issued as well
+   * - ``test_timeout_ceiling``, ``test_timeout_default``
+     - reads and writes at the 7FFF_FFFFh timeout ceiling, and at the default for a zero setting. Every read OKAY with data, no timeout report, no quarantine
+   * - ``test_reduced_ring_lines`` (``LRC_FORMAL_CONFIG``)
+     - forty 64-byte reads one at a time, then forty reads of up to four beats, around the 1 KB completion ring. Every answer OKAY with data and every ring read line inside the ring
    * - ``test_take_during_walk``
      - ten 4 KB reads to a device that answers after three timeouts, so read tags and ring space run out and the last reads are walked while lrc_axi_out finishes them with phantom pieces, which are taken into the walked slot. Every read SLVERR with one report, and no tag left once the late completions end the quarantine
 
@@ -1178,4 +1214,5 @@ is then dropped as unexpected. Nothing in the completion tells the two lives
 of the tag apart.
 
 Not run here: the completion ring reservation limit (the tests never reserve
-more than 7,936 DWs), and the formal configuration, which is only linted.
+more than 7,936 DWs). The formal configuration is run only by
+``test_reduced_ring_lines``.

@@ -583,6 +583,7 @@ module lrc_tag_order
   assign coming_slot = tag_slot[coming_tag];
 
   lrc_tag_order_first #(
+      .CFG  (CFG),
       .SLOTS(SLOTS)
   ) u_first (
       .clk           (clk),
@@ -759,6 +760,16 @@ module lrc_tag_order
   for (genvar s = 0; s < SLOTS; s++) begin : g_previous_check
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         live[s] && !head[s] |-> live[previous[s]] && ids[previous[s]] == ids[s]);
+  end
+
+  // Expiry is the sign of a 32-bit difference from now, so a deadline lies
+  // less than 2^31 cycles after its acceptance, and the difference must not
+  // wrap while the slot waits past it.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) accept |-> !budget[31]);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_expiry_check
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        expired[s] && !(retire_valid && retire_slot == slot_t'(s)) |=> expired[s]);
   end
 `endif
 

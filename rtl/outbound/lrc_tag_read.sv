@@ -4,7 +4,8 @@ module lrc_tag_read
   import lrc_outbound_pkg::*;
 #(
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
-    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
+    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags),
+    localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -41,9 +42,10 @@ module lrc_tag_read
     input  logic                              tag_complete,
     input  logic         [               2:0] tag_status,
     input  logic                              tag_is_config,
+    input  logic                              tag_crs_vendor,
     input  logic                              tag_split,
-    input  logic         [              12:0] tag_base0,
-    input  logic         [              12:0] tag_base1,
+    input  logic         [      POS_BITS-1:0] tag_base0,
+    input  logic         [      POS_BITS-1:0] tag_base1,
     input  logic         [               4:0] tag_first_dw,
     input  logic         [               5:0] tag_length,
     output logic                              consume_valid,
@@ -304,6 +306,7 @@ module lrc_tag_read
       .tag_complete       (tag_complete),
       .tag_status         (tag_status),
       .tag_is_config      (tag_is_config),
+      .tag_crs_vendor     (tag_crs_vendor),
       .tag_split          (tag_split),
       .tag_base0          (tag_base0),
       .tag_base1          (tag_base1),

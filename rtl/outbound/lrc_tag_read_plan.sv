@@ -5,7 +5,8 @@ module lrc_tag_read_plan
 #(
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
     parameter int unsigned SLOT_BITS = 6,
-    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
+    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags),
+    localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -62,9 +63,10 @@ module lrc_tag_read_plan
     input  logic                              tag_complete,
     input  logic         [               2:0] tag_status,
     input  logic                              tag_is_config,
+    input  logic                              tag_crs_vendor,       // CRS gives the Vendor ID value
     input  logic                              tag_split,
-    input  logic         [              12:0] tag_base0,
-    input  logic         [              12:0] tag_base1,
+    input  logic         [      POS_BITS-1:0] tag_base0,
+    input  logic         [      POS_BITS-1:0] tag_base1,
     input  logic         [               4:0] tag_first_dw,
     input  logic         [               5:0] tag_length,
     output logic                              timeout_valid,
@@ -83,6 +85,10 @@ module lrc_tag_read_plan
     MODE_ERROR = 2'd2
   } mode_e;
 
+  localparam int unsigned LINE_BITS = POS_BITS - DW_INDEX_BITS;
+  localparam logic [8:0] LINE_MASK = cpl_line_mask(CFG.cpl_ring_bytes);
+  localparam logic [31:0] CRS_VENDOR_DATA = 32'hFFFF_0001;  // Vendor ID 0001h, other bytes all-ones
+
   // ===========================================================================
   // CURRENT REQUEST
   // ===========================================================================
@@ -98,6 +104,7 @@ module lrc_tag_read_plan
   logic         [11:0] beat_address;
   logic         [11:0] address_now;
   logic         [11:0] next_address;
+  logic         [12:0] wrap_next;  // reaches 1000h when the wrap region ends the page
   logic         [12:0] beat_bytes;
   logic         [12:0] wrap_size;
   logic         [12:0] wrap_base;
@@ -155,13 +162,14 @@ module lrc_tag_read_plan
     wrap_size    = 13'(req_now.beats) << req_now.size;
     wrap_base    = {1'b0, req_now.address} & ~(wrap_size - 13'd1);
     next_address = address_now;
+    wrap_next    = {1'b0, address_now} + beat_bytes;
     tag_boundary = last_beat;
     if (req_now.burst == AXI_BURST_INCR) begin
       next_address = 12'(({1'b0, address_now} & ~(beat_bytes - 13'd1)) + beat_bytes);
       tag_boundary = tag_boundary || next_address[11:7] != address_now[11:7];
     end else if (req_now.burst == AXI_BURST_WRAP) begin
-      next_address = 12'({1'b0, address_now} + beat_bytes);
-      if ({1'b0, next_address} == wrap_base + wrap_size) begin
+      next_address = wrap_next[11:0];
+      if (wrap_next == wrap_base + wrap_size) begin
         next_address = wrap_base[11:0];
         tag_boundary = 1'b1;
       end
@@ -177,13 +185,16 @@ module lrc_tag_read_plan
   mode_e                      tag_mode;
   logic  [               1:0] tag_resp;
   logic                       tag_finish;
+  logic                       tag_vendor;
   mode_e                      decide_mode;
   logic  [               1:0] decide_resp;
   logic                       decide_finish;
   logic                       decide_timeout;
+  logic                       decide_vendor;  // CRS answered with the Vendor ID value
   mode_e                      mode;
   logic  [               1:0] mode_resp;
   logic                       mode_finish;
+  logic                       mode_vendor;
 
   // The table registers its answers, so it is asked one cycle ahead: for the
   // tag about to become current, or for the next piece's tag once the current
@@ -233,6 +244,7 @@ module lrc_tag_read_plan
     decide_resp    = AXI_RESP_OKAY;
     decide_finish  = 1'b0;
     decide_timeout = 1'b0;
+    decide_vendor  = 1'b0;
     if (cur_valid) begin
       if (cur_phantom || busy_walked) begin
         decide_mode = MODE_ERROR;
@@ -250,6 +262,7 @@ module lrc_tag_read_plan
           decide_mode = MODE_ERROR;
           decide_resp = (tag_is_config && (tag_status == CPL_UR || tag_status == CPL_CRS))
                         ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+          decide_vendor = tag_is_config && tag_status == CPL_CRS && tag_crs_vendor;
         end
       end else if (req_expired || req_failed || drain_active) begin
         decide_mode    = MODE_ERROR;
@@ -262,6 +275,7 @@ module lrc_tag_read_plan
   assign mode        = tag_active ? tag_mode : decide_mode;
   assign mode_resp   = tag_active ? tag_resp : decide_resp;
   assign mode_finish = tag_active ? tag_finish : decide_finish;
+  assign mode_vendor = tag_active ? tag_vendor : decide_vendor;
 
   // ===========================================================================
   // RING LINES FOR A DATA BEAT
@@ -271,17 +285,17 @@ module lrc_tag_read_plan
   // compares the two carries, which keeps the ring read port off a 13-bit add.
   // verilator lint_off UNUSEDSIGNAL
   // Only the carries of the lane sums are used.
-  function automatic ring_lines_t ring_lines_short(input logic half, input logic [12:0] base0,
-                                                   input logic [12:0] base1, input logic split,
-                                                   input logic [4:0] first_dw,
-                                                   input logic [5:0] length);
-    ring_lines_t        result;
-    logic        [12:0] base;
-    logic        [ 5:0] last_dw;
-    logic        [ 4:0] low_lane;
-    logic        [ 4:0] high_lane;
-    logic        [ 4:0] low_sum;
-    logic        [ 5:0] high_sum;
+  function automatic ring_lines_t ring_lines_short(
+      input logic half, input logic [POS_BITS-1:0] base0, input logic [POS_BITS-1:0] base1,
+      input logic split, input logic [4:0] first_dw, input logic [5:0] length);
+    ring_lines_t                 result;
+    logic        [ POS_BITS-1:0] base;
+    logic        [LINE_BITS-1:0] line;
+    logic        [          5:0] last_dw;
+    logic        [          4:0] low_lane;
+    logic        [          4:0] high_lane;
+    logic        [          4:0] low_sum;
+    logic        [          5:0] high_sum;
     last_dw = 6'(first_dw) + length - 6'd1;
     base    = (half && split) ? base1 : base0;
     if (!half) begin
@@ -293,7 +307,8 @@ module lrc_tag_read_plan
     end
     low_sum          = {1'b0, base[3:0]} + low_lane;
     high_sum         = {2'b0, base[3:0]} + {1'b0, high_lane};
-    result.line      = base[12:4] + 9'(half) + 9'(low_sum[4]);
+    line             = base[POS_BITS-1:4] + LINE_BITS'(half) + LINE_BITS'(low_sum[4]);
+    result.line      = 9'(line);
     result.two_lines = high_sum[5:4] != {1'b0, low_sum[4]};
     result.shift     = {base[4] ^ half ^ result.line[0], base[3:0]};
     return result;
@@ -303,8 +318,8 @@ module lrc_tag_read_plan
   // The ring fields of a tag are held from its first beat on, as the lines of
   // both halves, because the table is asked for the next tag meanwhile.
   typedef struct packed {
-    logic [12:0] base0;
-    logic [12:0] base1;
+    logic [POS_BITS-1:0] base0;
+    logic [POS_BITS-1:0] base1;
     logic        split;
     logic [4:0]  first_dw;
     logic [5:0]  length;
@@ -416,6 +431,10 @@ module lrc_tag_read_plan
         plan.source = (mode == MODE_DATA) ? SOURCE_RING : SOURCE_ONES;
         plan.resp   = (mode == MODE_DATA) ? AXI_RESP_OKAY : mode_resp;
         plan.finish = tag_boundary && mode_finish;
+        if (mode == MODE_ERROR && mode_vendor) begin
+          plan.source     = SOURCE_LOCAL;
+          plan.local_data = CRS_VENDOR_DATA;
+        end
       end
     endcase
   end
@@ -458,6 +477,7 @@ module lrc_tag_read_plan
       tag_mode     <= MODE_WAIT;
       tag_resp     <= AXI_RESP_OKAY;
       tag_finish   <= 1'b0;
+      tag_vendor   <= 1'b0;
       held_low     <= '0;
       held_high    <= '0;
       direct_fill  <= 1'b0;
@@ -482,6 +502,7 @@ module lrc_tag_read_plan
         tag_mode   <= decide_mode;
         tag_resp   <= decide_resp;
         tag_finish <= decide_finish;
+        tag_vendor <= decide_vendor;
         held_low   <= stored_low;
         held_high  <= stored_high;
       end
@@ -530,6 +551,7 @@ module lrc_tag_read_plan
         tag_mode     <= MODE_DATA;
         tag_resp     <= AXI_RESP_OKAY;
         tag_finish   <= 1'b1;
+        tag_vendor   <= 1'b0;
         direct_fill  <= 1'b1;
         direct_beat  <= 1'b1;
         direct_held  <= direct_lines;
@@ -622,20 +644,47 @@ module lrc_tag_read_plan
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       check_pending && fields_valid |-> ring_lines(
-      check_half, stored.base0, stored.base1, stored.split, stored.first_dw, stored.length
+      check_half,
+      13'(stored.base0),
+      13'(stored.base1),
+      stored.split,
+      stored.first_dw,
+      stored.length,
+      LINE_MASK
   ) == direct_held);
 
   // the short line arithmetic agrees with ring_lines
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       stored_low == ring_lines(
-      1'b0, stored.base0, stored.base1, stored.split, stored.first_dw, stored.length
+      1'b0,
+      13'(stored.base0),
+      13'(stored.base1),
+      stored.split,
+      stored.first_dw,
+      stored.length,
+      LINE_MASK
   ) && stored_high == ring_lines(
-      1'b1, stored.base0, stored.base1, stored.split, stored.first_dw, stored.length
+      1'b1,
+      13'(stored.base0),
+      13'(stored.base1),
+      stored.split,
+      stored.first_dw,
+      stored.length,
+      LINE_MASK
   ));
+
+  // ring lines stay inside the configured ring
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ring_read.valid |-> (ring_read.line & ~LINE_MASK) == '0);
 
   // the ring read is a planned data beat
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ring_go == (can_plan && req_now.answer == ANSWER_TAGS && mode == MODE_DATA));
+
+  // The expiry compare takes the sign of now less the deadline, so an expiry
+  // must hold until the request leaves.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      req_valid && req_expired && !load && !direct_take && !(planned && last_beat) |=> req_expired);
 
   // a walked piece never reaches the table
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -6,7 +6,8 @@ module lrc_tag_tracker
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG,
     parameter type axi_req_t = lrc_pkg::axi_req_t,
     parameter type axi_resp_t = lrc_pkg::axi_resp_t,
-    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags)
+    localparam int unsigned TAG_INDEX_BITS = $clog2(CFG.num_tags),
+    localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes)
 ) (
     input logic clk,
     input logic rst_n,
@@ -162,9 +163,10 @@ module lrc_tag_tracker
   logic                             r_complete;
   logic        [               2:0] r_status;
   logic                             r_is_config;
+  logic                             r_crs_vendor;
   logic                             r_split;
-  logic        [              12:0] r_base0;
-  logic        [              12:0] r_base1;
+  logic        [      POS_BITS-1:0] r_base0;
+  logic        [      POS_BITS-1:0] r_base1;
   logic        [               4:0] r_first_dw;
   logic        [               5:0] r_length;
   logic        [TAG_INDEX_BITS-1:0] b_query_tag;
@@ -234,6 +236,7 @@ module lrc_tag_tracker
       .r_complete       (r_complete),
       .r_status         (r_status),
       .r_is_config      (r_is_config),
+      .r_crs_vendor     (r_crs_vendor),
       .r_split          (r_split),
       .r_base0          (r_base0),
       .r_base1          (r_base1),
@@ -308,6 +311,7 @@ module lrc_tag_tracker
       .tag_complete  (r_complete),
       .tag_status    (r_status),
       .tag_is_config (r_is_config),
+      .tag_crs_vendor(r_crs_vendor),
       .tag_split     (r_split),
       .tag_base0     (r_base0),
       .tag_base1     (r_base1),
@@ -472,6 +476,9 @@ module lrc_tag_tracker
 
   // a late release finds the table ready
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rel_valid |-> table_ready);
+
+  // deadlines are compared by the sign of a 32-bit difference
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !timeout_cycles[31]);
 
   // quarantined tags stay below the tag count
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

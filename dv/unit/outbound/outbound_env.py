@@ -160,6 +160,7 @@ class Model:
         self.device = device
         self.local = local_config
         self.crs_retry_count = crs_retry_count
+        self.crs_visible = False  # CRS Software Visibility Enable
         self.drain = False
         self.dead = False
         self.dead_ranges = []  # (low, high) memory the device answers only after the timeout
@@ -189,10 +190,15 @@ class Model:
         route = ecam_route(translated)
         register = (translated >> 2) & 0x3FF
         bdf = (translated >> 12) & 0xFFFF
+        # A read of both Vendor ID bytes that ends in CRS with visibility
+        # enabled returns 0001h there and all-ones in its other bytes.
+        vendor_id = register == 0 and 0 in lanes and 1 in lanes
         if route == "local":
             value = self.local.get(register, 0)
         elif route == "ones":
             value = 0xFFFFFFFF
+        elif self.crs_visible and vendor_id and bdf not in self.device.absent and self.device.crs[bdf] > 0:
+            value = 0xFFFF0001
         elif bdf in self.device.absent or self.device.crs[bdf] > self.crs_retry_count:
             value = 0xFFFFFFFF
         else:
@@ -220,8 +226,9 @@ class Model:
 class Tb:
     def __init__(self, dut, seed=1, p_ready_rate=1.0, np_ready_rate=1.0, mps=1,
                  cpl_latency=(20, 80), split_rate=0.5, timeout=200_000, crs_retry_count=3,
-                 use_master=False, bad_rate=0.02, duplicate_rate=0.01):
+                 use_master=False, bad_rate=0.02, duplicate_rate=0.01, ring_dw=RING_DW):
         self.dut = dut
+        self.ring_dw = ring_dw
         self.use_master = use_master
         self.debug = False
         self.rng = random.Random(seed)
@@ -283,7 +290,7 @@ class Tb:
         self.release_queue = deque()
         self.ahead_pending = deque()
         self.release_hold = 0
-        self.ring = [0] * RING_DW
+        self.ring = [0] * ring_dw
         self.ring_write = 0
         self.ring_reads = deque()
         self.lookup_pending = []
@@ -318,6 +325,7 @@ class Tb:
         dut.ten_bit_tag_enable.value = 0
         dut.cpl_timeout_cycles.value = self.timeout
         dut.crs_retry_count.value = self.crs_retry_count
+        dut.crs_visible.value = 0
         dut.drain_drain.value = 0
         dut.drain_link_reset.value = 0
         for name in ["p_ready", "np_ready", "np_sent_valid", "np_sent_tag", "np_cancel_valid",
@@ -711,16 +719,16 @@ class Tb:
                 if ok:
                     position = self.ring_write
                     free = int(dut.ring_free_ptr.value)
-                    used = (self.ring_write - free) % (2 * RING_DW)
-                    self.check(used + len(c["data"]) <= RING_DW, "completion ring overflow")
+                    used = (self.ring_write - free) % (2 * self.ring_dw)
+                    self.check(used + len(c["data"]) <= self.ring_dw, "completion ring overflow")
                     for n, word in enumerate(c["data"]):
-                        self.ring[(position + n) % RING_DW] = word
+                        self.ring[(position + n) % self.ring_dw] = word
                         block = (c.get("address", -64) + 4 * n) & ~63
                         if block in self.ring_poison:
-                            self.bad_lines.add(((position + n) % RING_DW) // 16)
+                            self.bad_lines.add(((position + n) % self.ring_dw) // 16)
                     for n in range(len(c["data"])):
                         self.ring_poison.pop((c.get("address", -64) + 4 * n) & ~63, None)
-                    self.ring_write = (self.ring_write + len(c["data"])) % (2 * RING_DW)
+                    self.ring_write = (self.ring_write + len(c["data"])) % (2 * self.ring_dw)
                     c["ring_pos"] = position
                     c.pop("ahead_cycle", None)
                     self.release_queue.append(c)
@@ -819,12 +827,12 @@ class Tb:
             _, line, second = self.ring_reads.popleft()
             value = 0
             for j in range(32):
-                value |= self.ring[(line * 16 + j) % RING_DW] << (32 * j)
+                value |= self.ring[(line * 16 + j) % self.ring_dw] << (32 * j)
             dut.ring_data_valid.value = 1
             dut.ring_data.value = value
             flags = 0
             for half, used in ((0, True), (1, second)):
-                bad = (line + half) % (RING_DW // 16)
+                bad = (line + half) % (self.ring_dw // 16)
                 if used and bad in self.bad_lines:
                     # one uncorrectable word, reported on the first read of the line only
                     self.bad_lines.discard(bad)
@@ -839,8 +847,10 @@ class Tb:
                                int(r.flight_valid.value), int(r.planned.value), int(r.plan_push.value),
                                int(r.mode.value), int(r.tag_active.value))
         if dut.ring_read_valid.value:
-            self.ring_reads.append((self.cycle + 1, int(dut.ring_read_line.value),
-                                    bool(dut.ring_read_second.value)))
+            line = int(dut.ring_read_line.value)
+            # lrc_ring asserts that no line number reaches past its size
+            self.check(line < self.ring_dw // 16, f"ring read of line {line} in a ring of {self.ring_dw // 16}")
+            self.ring_reads.append((self.cycle + 1, line, bool(dut.ring_read_second.value)))
 
     # -- lrc_cfg stand-in ------------------------------------------------------------
     def config_space(self):
