@@ -10,7 +10,9 @@ the second timing round, read before its stages were built, is DR-32 to DR-37.
 The reading of the boundary and pick changes that followed, and the cases
 that their tests found, are DR-38 to DR-44. The review of the rebuilt read
 answer path, read before its parts were built, is DR-45 to DR-50, and DR-51
-to DR-53 were found while they were built. The table keeps each fault, its severity, the fix
+to DR-53 were found while they were built. DR-54 to DR-65 were found at the
+block's ports by directed tests against the base specification, the AXI4
+specification and the register map, and while they were mended. The table keeps each fault, its severity, the fix
 now in the specification, and the test or run that covers it. A row whose
 covering test does not exist yet says so.
 
@@ -536,3 +538,133 @@ covering test does not exist yet says so.
        enters DL_Active only after that set has left.
      - ``test_initfc2_set_in_init2`` (``dv/unit/dl_tx``),
        ``fc_init2_link_up_to_dl_active`` (``dv/top/test_top_link.py``)
+   * - DR-54
+     - A WRAP write whose wrap region ends at a 4 KB page end and that does
+       not start at the region base. The W beat walk cuts the next beat
+       address to 12 bits before the wrap compare, so the beats after the top
+       of the region go to the start of the page.
+     - high
+     - The walk compares the last byte of the beat with the last byte of the
+       region, without cutting the address.
+     - ``wrap_write_page_end``, ``wrap_write_narrow_page_end``
+       (``dv/top/test_top_outbound.py``); ``test_wrap_page_end``
+       (``dv/unit/outbound``)
+   * - DR-55
+     - A WRAP read whose wrap region ends at a 4 KB page end. The planner's
+       beat walk has the same 12-bit cut, so the wrapped beats are planned
+       from the wrong completion ring lines, return SLVERR and trigger
+       containment through the ECC check.
+     - high
+     - The planner compares the uncut next beat address with the wrap end.
+     - ``wrap_read_page_end_32b``, ``_8b``, ``_256b``
+       (``dv/top/test_top_outbound.py``); ``test_wrap_at_page_end``
+       (``dv/unit/outbound``)
+   * - DR-56
+     - Completion Timeout Disable, or a CPL_TIMEOUT of 2^31 cycles or more.
+       Deadlines are compared by the sign of a 32-bit difference, so every
+       read times out at once and ten of them contain the port as a storm.
+     - high
+     - The timeout is capped at 0x7FFFFFFF cycles. Larger CPL_TIMEOUT writes
+       store the cap and Timeout Disable selects it. Every deadline compare
+       asserts an offset below 2^31.
+     - ``timeout_ceiling_*``, ``cpl_timeout_readback``
+       (``dv/top/test_top_outbound.py``); ``test_cpl_timeout_floor``
+       (``dv/unit/ctrl``); ``test_timeout_ceiling`` (``dv/unit/outbound``)
+   * - DR-57
+     - A device sends posted TLPs past its credits while AWREADY is held low,
+       with receiver overflow set non-fatal. The dropped TLP counts as
+       received, the room of the class wraps to a large value, and every
+       later TLP is written into a full header queue and posted ring.
+     - high
+     - Overflow is the base specification's modular check, the room after
+       the TLP read as a signed value, for both classes, headers and data.
+     - ``rx_overflow_posted``, ``rx_overflow_np_reads``
+       (``dv/top/test_top_receive.py``); overflow tests of
+       ``dv/unit/receive``
+   * - DR-58
+     - The host offers the W data of an accepted write 3,000 cycles after
+       its AW, at a timeout of 1,024. The write deadline expires and the port
+       is contained for a host that AXI4 allows to be slow.
+     - high
+     - A write's deadline pauses in every cycle before its last W handshake
+       in which WVALID is low, and still runs while the block refuses
+       offered data.
+     - ``late_w_data_single_beat``, ``late_w_data_second_beat``,
+       ``write_deadline_w_offered_credits_trickled``
+       (``dv/top/test_top_outbound.py``); ``test_late_w_data``
+       (``dv/unit/outbound``)
+   * - DR-59
+     - BREADY is held low and four posted writes wait in the P queue for
+       credits when containment is triggered. Their B responses are loaded
+       after the drain with the OKAY of their done events, although the drain
+       discarded their MWr.
+     - high
+     - A B loaded while the drain is set is SLVERR. Only a B already on the
+       channel keeps its response.
+     - ``posted_b_at_trigger_d20``, ``_d40``, ``_d60``
+       (``dv/top/test_top_outbound.py``); ``test_drain_b_held``
+       (``dv/unit/outbound``)
+   * - DR-60
+     - CRS Software Visibility is advertised and its enable is writable, but a
+       Vendor ID read completed with CRS returns all-ones, so enumeration takes
+       a device that is still initializing for an empty slot.
+     - medium
+     - The enable reaches the settings. A configuration read that includes
+       both Vendor ID bytes is not re-issued when the enable is set and
+       returns 0001h with all-ones in its other bytes.
+     - ``crs_visible_vendor_id``, ``crs_hidden_vendor_id``,
+       ``crs_visible_other_bytes`` (``dv/top/test_top_outbound.py``);
+       ``test_crs_visible_vendor_id`` (``dv/unit/outbound``)
+   * - DR-61
+     - SERR# Enable is set and every Device Control reporting enable is
+       clear. A poisoned device write is logged but not reported to the root
+       error status.
+     - medium
+     - SERR# Enable enables the reporting of the root port's own non-fatal
+       and fatal errors beside the Device Control enables.
+     - ``serr_enable_poisoned_write``,
+       ``serr_enable_correctable_unreported``
+       (``dv/top/test_top_receive.py``); ``test_error_logging_random``
+       (``dv/unit/ctrl``)
+   * - DR-62
+     - ``LRC_FORMAL_CONFIG`` advertises the default credits against 8-entry
+       header queues and a 1 KB posted ring, so legal device traffic
+       overflows the queues. The completion ring lines carry bits above the
+       smaller ring, and the posted data credit release compare works at the
+       default width, so credits are never returned after the ring wraps.
+     - medium
+     - Credits, ring positions and line numbers follow the configuration
+       struct. One posted data credit is held back so that the release
+       compare never meets a full ring.
+     - ``reduced_initfc_fits_buffers``, ``reduced_device_reads``,
+       ``reduced_device_writes``, ``reduced_cpu_reads``
+       (``dv/top/test_top_receive.py``); ``test_rx_tl_reduced``
+       (``dv/unit/receive``); ``test_reduced_ring_lines``
+       (``dv/unit/outbound``)
+   * - DR-63
+     - The link goes down while a TLP is half received. The CRC lanes never
+       learn that the packet was abandoned, and the lane's framing assertion
+       fires when the next packet starts.
+     - low
+     - Every CRC lane takes an abandon input from the signal that drops the
+       packet upstream (link down or link reset on receive, a discarded TLP
+       on transmit).
+     - ``link_down_mid_tlp``, ``link_down_cut_*``
+       (``dv/top/test_top_receive.py``); ``abandoned_packets``
+       (``dv/unit/common``); ``link_down_in_mid_tlp`` (``dv/unit/dl_rx``)
+   * - DR-64
+     - The synchronized reset enters every unit as ``rst_n``, which the SDC
+       false-paths, so the release of every unit's reset is timed in no run
+       and layout never buffers it for recovery or removal.
+     - medium
+     - ``rst_n`` of a unit has port delays tied to the clock tree, recovery
+       and removal are timed at both corners, and only the raw reset into
+       ``lrc_rst_sync`` stays a false path.
+     - ``make pnr`` (recovery and removal columns)
+   * - DR-65
+     - A non-posted request of 16 DWs or more that fails its checks (an
+       AtomicOp answered UR) keeps its data credits in a 2-bit field of its
+       UR or CA entry, so most of them are never returned.
+     - medium
+     - The entry holds every NP data credit of its request.
+     - ``test_wide_atomic_credits`` (``dv/unit/receive``)
