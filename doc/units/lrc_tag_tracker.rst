@@ -1013,9 +1013,11 @@ Decisions and limits
   rule, so on another ID it is answered at its own expiry. Behind an older
   read of its own ID it waits for that read, as AXI order requires, and its
   answer can then come later than its own timeout plus 64 cycles.
-- The expiry compares wrap for a read that is still unanswered about 2^31
-  cycles (4 s) after its deadline, which only a host that holds RREADY low
-  that long can cause. Its slot then counts as not expired again.
+- The planner's expiry check and the gap of the load rule wrap for a read
+  that is still unanswered about 2^31 cycles (4 s) after its deadline, which
+  only a host that holds RREADY low that long can cause. The read then counts
+  as not expired again there. The slot expiry of ``lrc_id_order`` holds once
+  set, so the slot itself stays expired.
 - The three oldest-of-set picks of the ready candidates cost two more 64 by 64
   AND and reduction blocks than a frozen pick would. The predecessor links cost
   64 by 6 flops and a 64 to 1 select per slot for the candidate bit of its
