@@ -1,14 +1,20 @@
+import bisect
 import random
 from collections import Counter, deque
+from dataclasses import dataclass
 
 import cocotb
+from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
 
+from env.link_model import LinkConfig
+from env.ltssm import signal_bit
 from env.packets import Packet, tlp_packet
 from env.tlp import CPL_CA, ERR_FATAL, MSG_ROUTE_RC, cpl_tlp, decode, mrd_tlp, msg_tlp, mwr_tlp
 from model.rules import read_bytes_wanted
 from model.refmodel import ErrorExpectation
-from model.scoreboard import SLVERR, ContainmentChecker, TagScoreboard
-from tb import DEVICE_ID, HOST_BUFFER, MEM_WINDOW, Testbench
+from model.scoreboard import SLVERR, AxiRequest, ContainmentChecker, TagScoreboard
+from tb import CLOCK_PS, DEVICE_ID, HOST_BUFFER, MEM_WINDOW, Testbench, measure
 
 TIMEOUT = 3000
 RECEIVE_PIPELINE = 6          # lrc_dl_rx and lrc_rx_tl stages before an error is detected
@@ -518,58 +524,215 @@ async def dr15_posted_credit_withheld(dut):
     tb.check()
 
 
+# WRITE DEADLINES
+FREE_BEATS = 12               # counted beats a deadline takes before each further one moves it two cycles earlier
+FIXED_BEFORE = 3              # WVALID low this close to the deadline no longer moves it
+ONE_POSTED_HEADER = {"P": (1, 2047), "NP": (127, 2047), "CPL": (0, 0)}
+STALL_SIZE = 4                # 16-byte beats, each its own MWr, so the P queue fills early in the burst
+REFUSED_CYCLES = 64
+
+
+class WChannel:
+    """Edges of the W handshakes and of the cycles with WVALID low, as the subordinate monitor counts edges."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.taken = []
+        self.idle = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.tb.dut
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = int(get_sim_time("ps")) // CLOCK_PS
+            if not signal_bit(dut.s_axi_wvalid):
+                self.idle.append(cycle)
+            elif signal_bit(dut.s_axi_wready):
+                self.taken.append(cycle)
+
+    def quiet_since(self):
+        return max(self.taken[-1:] + self.idle[-1:], default=0)
+
+
+@dataclass
+class WriteDeadline:
+    request: AxiRequest
+    counted: int                  # own beats plus the beats owed to earlier writes at the AW handshake
+    paused: int
+    due: int
+    last_w: int = None
+
+
+def write_deadlines(tb, channel, timeout):
+    """Deadline of every write seen on the port, from its AW handshake, its counted beats and its paused cycles.
+
+    The channel must have watched W since before the first write.
+    """
+    writes = sorted((request for request in tb.responses.completed + tb.responses.outstanding()
+                     if request.kind == "write"), key=lambda request: request.accept_cycle)
+    deadlines = []
+    beats = 0
+    for request in writes:
+        owed = max(0, beats - bisect.bisect_left(channel.taken, request.accept_cycle))
+        beats += request.beats
+        last_w = channel.taken[beats - 1] if len(channel.taken) >= beats else None
+        counted = owed + request.beats
+        due = request.accept_cycle + timeout - 2 * max(0, counted - FREE_BEATS)
+        paused = 0
+        for cycle in channel.idle[bisect.bisect_right(channel.idle, request.accept_cycle):]:
+            if (last_w is not None and cycle >= last_w) or cycle >= due - FIXED_BEFORE:
+                break
+            paused += 1
+            due += 1
+        deadlines.append(WriteDeadline(request, counted, paused, due, last_w))
+    return deadlines
+
+
+def deadline_of(deadlines, accepted):
+    return next(deadline for deadline in deadlines if deadline.request.accept_cycle == accepted)
+
+
+def expected_detection(deadlines, since):
+    """First deadline that passed without a B among the writes accepted since the given cycle."""
+    due = [deadline for deadline in deadlines if deadline.request.accept_cycle >= since
+           and (deadline.request.done_cycle is None or deadline.request.done_cycle > deadline.due)]
+    return min(due, key=lambda deadline: deadline.due, default=None)
+
+
+def write_answer_errors(tb, deadlines, timeout, since):
+    """B of every write accepted since the given cycle by its AW plus timeout plus 64 plus its paused cycles.
+
+    Cycles in which the host held a B of the write's own ID are left out.
+    """
+    errors = []
+    bound = timeout + ContainmentChecker.ANSWER_MARGIN
+    for deadline in deadlines:
+        request = deadline.request
+        if request.accept_cycle < since:
+            continue
+        name = f"write ID {request.axi_id:#x} at {request.address:#x} accepted at {request.accept_cycle}"
+        if request.done_cycle is None:
+            errors.append(f"{name} never answered")
+            continue
+        held = tb.held.own("write", request.axi_id, request.accept_cycle, request.done_cycle)
+        took = request.done_cycle - request.accept_cycle - held - deadline.paused
+        if took > bound:
+            errors.append(f"{name} answered at {request.done_cycle}, {took} cycles later not counting {held} held "
+                          f"by the host and {deadline.paused} paused, bound {timeout} + "
+                          f"{ContainmentChecker.ANSWER_MARGIN}")
+    return errors
+
+
+def measure_write_answers(tb, name, deadlines, timeout, since):
+    """MEASURE line of the worst write answer past the timeout, paused cycles and host-held B left out."""
+    worst = None
+    for deadline in deadlines:
+        request = deadline.request
+        if request.accept_cycle < since or request.done_cycle is None:
+            continue
+        held = tb.held.own("write", request.axi_id, request.accept_cycle, request.done_cycle)
+        past = request.done_cycle - request.accept_cycle - held - deadline.paused - timeout
+        if worst is None or past > worst[0]:
+            worst = (past, deadline)
+    if worst is None:
+        raise AssertionError("no write answered, so the answer bound has no figure")
+    past, deadline = worst
+    tb.log.info("worst write answer: ID %#x accepted %d, answered %d, %d beats counted, %d paused, %+d cycles "
+                "past the timeout", deadline.request.axi_id, deadline.request.accept_cycle,
+                deadline.request.done_cycle, deadline.counted, deadline.paused, past)
+    measure(tb.log, f"{name}_b_past_timeout", past, "cycles", f"<= {ContainmentChecker.ANSWER_MARGIN}")
+
+
+async def spend_posted_credit(tb, address=MEM_WINDOW + 0x400):
+    """Withhold posted credits and spend the one posted header on a 256-byte write that reaches the link."""
+    tb.port.hold_credit.add("P")
+    sent = len(tb.port.received)
+    result = await tb.within(tb.cpu.write(address, fill(20, 256), axi_id=2), 4000, "write that spends the credit")
+    await tb.wait_for(lambda: any(decode(raw).is_mem and decode(raw).has_data for _, raw in tb.port.received[sent:]),
+                      4000, "MWr of the write that spends the credit")
+    return result
+
+
+async def start_stalled_write(tb, address, axi_id, seed, host_delay=0):
+    """A 4 KB write of 16-byte beats, started once the posted credit is spent, with its AW handshake.
+
+    The host holds the W data back for host_delay cycles after the AW handshake.
+    """
+    aws = len(tb.monitor.aw_log)
+    tb.cpu.hold("w", bool(host_delay))
+    task = cocotb.start_soon(tb.cpu.write(address, fill(seed, 4096), axi_id=axi_id, size=STALL_SIZE))
+    await tb.wait_for(lambda: len(tb.monitor.aw_log) > aws, 400, "AW of the stalled write")
+    await tb.cycles(host_delay)
+    tb.cpu.hold("w", False)
+    return task, tb.monitor.aw_log[aws][0]
+
+
+async def w_refused(tb, channel, limit=4000):
+    """Wait until W has been offered without a handshake for REFUSED_CYCLES cycles."""
+    await tb.wait_for(lambda: tb.monitor.cycle - channel.quiet_since() >= REFUSED_CYCLES, limit,
+                      "W data refused by the block")
+
+
 @cocotb.test()
-async def dr15_aw_deadline_w_held(dut):
-    """W held back after AW past the timeout: containment, SLVERR for the write, clean release."""
-    tb = Testbench(dut)
+async def dr15_aw_deadline_w_refused(dut):
+    """W offered but refused behind withheld posted credits: containment at the deadline, SLVERR, clean release."""
+    tb = Testbench(dut, link_config=LinkConfig(name="device", advertise=ONE_POSTED_HEADER))
     await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
     tb.watch_answers()
-    result = await tb.within(tb.cpu.write(MEM_WINDOW + 0x400, fill(20, 256), axi_id=2), 4000,
-                             "write before the hold")
+    channel = WChannel(tb)
+    since = tb.monitor.cycle
+    result = await spend_posted_credit(tb)
     assert result.resp == 0
     target = tb.outbound.decode(MEM_WINDOW + 0x1000).address
-    before = tb.device_bytes(target, 256)
+    before = tb.device_bytes(target, 4096)
     start = len(tb.port.received)
 
-    # AW accepted, W held
-    tb.cpu.hold("w", True)
-    aw_count = len(tb.monitor.aw_log)
-    blocked = cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x1000, fill(21, 256), axi_id=5))
-    await tb.wait_for(lambda: len(tb.monitor.aw_log) > aw_count, 400, "AW of the held write")
-    accepted = tb.monitor.aw_log[aw_count][0]
-    answer_by = accepted + TIMEOUT + ContainmentChecker.ANSWER_MARGIN
+    # AW accepted, W refused
+    blocked, accepted = await start_stalled_write(tb, MEM_WINDOW + 0x1000, 5, 21)
+    await w_refused(tb, channel)
+    stalled = deadline_of(write_deadlines(tb, channel, TIMEOUT), accepted)
+    tb.log.info("stalled write: AW at %d, %d beats counted, %d paused, deadline %d", accepted, stalled.counted,
+                stalled.paused, stalled.due)
 
     # deadline expiry and containment
     await tb.wait_for(lambda: any(cycle > accepted and value for cycle, value in tb.disable_log),
                       TIMEOUT + 400, "link_disable_req after the write deadline")
     disabled = next(cycle for cycle, value in tb.disable_log if cycle > accepted and value)
-    tb.cpu.hold("w", False)
-    assert disabled >= accepted + TIMEOUT - ContainmentChecker.ANSWER_MARGIN, \
-        f"containment {disabled - accepted} cycles after AW, timeout {TIMEOUT}"
-    assert disabled <= answer_by, f"containment {disabled - accepted} cycles after AW, timeout {TIMEOUT}"
-    result = await tb.within(blocked, 400, "held write answered")
-    b_cycle = next(cycle for cycle, axi_id, _ in reversed(tb.monitor.b_log) if axi_id == 5)
-    assert result.resp == SLVERR, f"held write resp {result.resp}, expected SLVERR"
-    assert b_cycle <= answer_by, f"B {b_cycle - accepted} cycles after AW, bound {TIMEOUT} + 64"
+    result = await tb.within(blocked, 2000, "refused write answered")
+    deadlines = write_deadlines(tb, channel, TIMEOUT)
+    stalled = deadline_of(deadlines, accepted)
+    detection = expected_detection(deadlines, since)
+    tb.log.info("disable request at %d, deadline %+d, B at %d", disabled, disabled - stalled.due,
+                stalled.request.done_cycle)
+    assert detection is stalled, "first deadline to pass is not the stalled write's: " \
+        f"{detection.request.accept_cycle if detection else None}"
+    assert stalled.due <= disabled <= stalled.due + ContainmentChecker.TRIGGER_BUDGET, \
+        f"containment at {disabled}, deadline {stalled.due}, budget {ContainmentChecker.TRIGGER_BUDGET}"
+    assert result.resp == SLVERR, f"refused write resp {result.resp}, expected SLVERR"
 
     status = await contain_status(tb)
     assert status & tb.reg("LRC_CONTAIN_STA_ACTIVE"), f"no containment: {status:#x}"
+    assert status & tb.reg("LRC_CONTAIN_STA_CAUSE_DEADLINE"), f"CONTAIN_STATUS {status:#x} without CAUSE_DEADLINE"
     other = tb.reg("LRC_CONTAIN_STA_CAUSE_MESSAGE") | tb.reg("LRC_CONTAIN_STA_CAUSE_STORM") \
-        | tb.reg("LRC_CONTAIN_STA_CAUSE_SOFTWARE")
+        | tb.reg("LRC_CONTAIN_STA_CAUSE_SOFTWARE") | tb.reg("LRC_CONTAIN_STA_CAUSE_FATAL")
     assert not status & other, f"CONTAIN_STATUS {status:#x} names another cause"
     late = await tb.within(tb.cpu.read(MEM_WINDOW + 0x40, 64, axi_id=9), 200, "read during containment")
     assert late.resp == SLVERR and bytes(late.data) == bytes([0xFF]) * 64
     late = await tb.within(tb.cpu.write(MEM_WINDOW + 0x80, fill(22, 64), axi_id=6), 200, "write during containment")
     assert late.resp == SLVERR
-    tb.measure_answers("dr15_aw_deadline_w_held", TIMEOUT, ("write", "read"))
-    overdue = tb.late_answers("write", TIMEOUT) + tb.late_answers("read", TIMEOUT)
+    deadlines = write_deadlines(tb, channel, TIMEOUT)
+    tb.measure_answers("dr15_aw_deadline_w_refused", TIMEOUT, ("read",))
+    measure_write_answers(tb, "dr15_aw_deadline_w_refused", deadlines, TIMEOUT, since)
+    overdue = write_answer_errors(tb, deadlines, TIMEOUT, since) + tb.late_answers("read", TIMEOUT)
     assert not overdue, "\n".join(overdue[:8])
     leaked = [raw for _, raw in tb.port.received[start:]
-              if decode(raw).is_mem and decode(raw).has_data and target <= decode(raw).address < target + 256]
-    assert not leaked, "the held write reached the link after its SLVERR"
-    assert tb.device_bytes(target, 256) == before
+              if decode(raw).is_mem and decode(raw).has_data and target <= decode(raw).address < target + 4096]
+    assert not leaked, "the refused write reached the link"
+    assert tb.device_bytes(target, 4096) == before
 
     # release and traffic
+    tb.port.return_held_credits()
     await release_containment(tb)
     await tb.link_active(40000)
     data = fill(23, 256)

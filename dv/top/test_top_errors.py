@@ -16,7 +16,7 @@ TESTS = [
     "dr6_three_headers_in_one_beat",
     "dr2_ecc_double_bit_each_ram",
     "dr15_posted_credit_withheld",
-    "dr15_aw_deadline_w_held",
+    "dr15_aw_deadline_w_refused",
     "dr15_aw_deadline_head_moving",
     "dr16_late_completion_after_timeout",
     "dr19_completion_behind_cpu_write_with_ido",
