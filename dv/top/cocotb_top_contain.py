@@ -6,7 +6,9 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
-from cocotb_top_errors import contain_status, fill, release_containment, trickle_posted_credits
+from cocotb_top_errors import (ONE_POSTED_HEADER, WChannel, contain_status, deadline_of, expected_detection, fill,
+                               measure_write_answers, release_containment, spend_posted_credit, start_stalled_write,
+                               trickle_posted_credits, w_refused, write_answer_errors, write_deadlines)
 from env.link_model import LinkConfig
 from env.ltssm import LtssmDelays, signal_bit
 from env.tlp import CFGWR0, ERR_FATAL, IOWR, MSG_ROUTE_RC, decode, msg_tlp
@@ -23,6 +25,7 @@ LANES = 64
 ALL_ONES = (1 << 512) - 1
 SMALLEST_RANGE = 0x1          # Device Control 2 completion timeout value of 39,975 cycles
 SMALLEST_TIMEOUT = 39975
+HOST_DELAY = 400              # cycles the host holds W back after the AW of a write the block then refuses
 IO_WINDOW = 0x7000_0000
 IO_TARGET = 0x1000
 NP_WRITE_TAGS = 8
@@ -754,25 +757,51 @@ async def trigger_latency_surprise_down(dut):
 
 @cocotb.test()
 async def trigger_latency_write_deadline(dut):
-    """AW deadline with W held: detection is AW acceptance plus the timeout."""
-    tb, watch = await trigger_bring_up(dut)
+    """AW deadline of a write whose W data the block refuses: detection is the write's deadline.
+
+    The device advertises one posted header and withholds its credits. The
+    write has 256 beats of 16 bytes, each its own MWr, so the P queue is full
+    early in the burst, and its deadline, brought forward by its 256 beats,
+    comes long before the P queue head timer. The host holds the W data back
+    for a while after the AW, which moves the deadline later by as many cycles.
+    """
+    tb = Testbench(dut, link_config=LinkConfig(name="device", advertise=ONE_POSTED_HEADER), ltssm=SLOW_DISABLE)
+    await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
+    tb.port.swallow_requests = True
+    tb.driver.log_rx_ends = True
+    watch = PortWatch(tb)
     tb.watch_answers()
-    tb.cpu.hold("w", True)
-    aws = len(tb.monitor.aw_log)
-    blocked = cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x1000, fill(21, 256), axi_id=5))
-    await tb.wait_for(lambda: len(tb.monitor.aw_log) > aws, 400, "AW of the held write")
-    detection = tb.monitor.aw_log[aws][0] + TIMEOUT
+    channel = WChannel(tb)
+    since = tb.cycle
+    errors = []
+    await spend_posted_credit(tb)
+    blocked, accepted = await start_stalled_write(tb, MEM_WINDOW + 0x1000, 5, 21, HOST_DELAY)
+    await w_refused(tb, channel)
+    stalled = deadline_of(write_deadlines(tb, channel, TIMEOUT), accepted)
+    detection = stalled.due
+    if stalled.paused < HOST_DELAY:
+        errors.append(f"{stalled.paused} paused cycles, fewer than the {HOST_DELAY} the host held W back")
+    tb.log.info("stalled write: AW at %d, %d beats counted, %d paused, deadline %d", accepted, stalled.counted,
+                stalled.paused, detection)
+
     run = TriggerRun(tb, watch, "write_deadline")
     await tb.wait_for(lambda: tb.cycle >= detection - 150, TIMEOUT, "shortly before the deadline")
     await run.open()
-    await tb.wait_for(lambda: watch.rise_after(detection - 100) is not None, 400, "link_disable_req")
-    tb.cpu.hold("w", False)
-    errors = await run.close(detection, "LRC_CONTAIN_STA_CAUSE_DEADLINE")
-    result = await tb.within(blocked, 400, "held write answered")
+    errors += await run.close(detection, "LRC_CONTAIN_STA_CAUSE_DEADLINE")
+    result = await tb.within(blocked, 2000, "refused write answered")
     if result.resp != SLVERR:
-        errors.append(f"held write resp {int(result.resp)}, expected SLVERR")
-    tb.measure_answers("trigger_latency_write_deadline", TIMEOUT, ("write", "read"))
-    errors += tb.late_answers("write", TIMEOUT) + tb.late_answers("read", TIMEOUT)
+        errors.append(f"refused write resp {int(result.resp)}, expected SLVERR")
+    deadlines = write_deadlines(tb, channel, TIMEOUT)
+    first = expected_detection(deadlines, since)
+    if first is not deadline_of(deadlines, accepted) or first.due != detection:
+        errors.append(f"first deadline to pass {first}, expected the refused write's at {detection}")
+    status = await contain_status(tb)
+    if status & tb.reg("LRC_CONTAIN_STA_CAUSE_FATAL"):
+        errors.append(f"CONTAIN_STATUS {status:#x} with CAUSE_FATAL, so the P queue head timer fired too")
+    tb.measure_answers("trigger_latency_write_deadline", TIMEOUT, ("read",))
+    measure_write_answers(tb, "trigger_latency_write_deadline", deadlines, TIMEOUT, since)
+    errors += write_answer_errors(tb, deadlines, TIMEOUT, since) + tb.late_answers("read", TIMEOUT)
+    tb.port.return_held_credits()
     finish(tb, errors)
 
 
