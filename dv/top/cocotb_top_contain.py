@@ -12,7 +12,7 @@ from cocotb_top_errors import (ONE_POSTED_HEADER, WChannel, contain_status, dead
 from env.link_model import LinkConfig
 from env.ltssm import LtssmDelays, signal_bit
 from env.tlp import CFGWR0, ERR_FATAL, IOWR, MSG_ROUTE_RC, decode, msg_tlp
-from model.refmodel import OKAY, SLVERR, WIN_IO, Window
+from model.refmodel import OKAY, SLVERR, WIN_IO, Window, contained_write_answers
 from model.rules import read_bytes_wanted
 from model.scoreboard import ContainmentChecker
 from tb import CLOCK_PS, DEVICE_ID, HOST_BUFFER, MEM_WINDOW, Testbench, measure
@@ -1050,23 +1050,66 @@ async def quarantine_queued(dut, mode, name):
 # WRITES HELD IN DECODE
 DECODE_SEEDS = (11, 23, 37)
 LONG_BASE = MEM_WINDOW + 0x40000
+FILL_BASE = MEM_WINDOW + 0x60000
+FILL_WAIT = 32                # cycles a filler's four W beats may take before the posted path counts as full
+
+
+async def fill_posted_path(tb, channel):
+    """256-byte writes on ID 0, one at a time, until the block refuses the W data of one."""
+    fillers = []
+    for index in range(128):
+        wanted = len(channel.taken) + 4
+        fillers.append(cocotb.start_soon(tb.cpu.write(FILL_BASE + 0x100 * index, fill(index, 256), axi_id=0)))
+        for _ in range(FILL_WAIT):
+            await RisingEdge(tb.dut.clk)
+            if len(channel.taken) >= wanted:
+                break
+        if len(channel.taken) < wanted:
+            tb.log.info("posted path full after %d fillers, %d W beats taken", index, len(channel.taken))
+            return fillers
+    raise AssertionError(f"{len(fillers)} fillers taken with posted credits withheld")
+
+
+async def answer_fillers(tb, fillers):
+    """Return held posted credits one at a time until every filler is answered."""
+    while not all(filler.done() for filler in fillers):
+        answered = sum(filler.done() for filler in fillers)
+        await tb.wait_for(lambda: tb.port.held_credits, 4000, "a posted credit held by the device")
+        tb.link.release(*tb.port.held_credits.pop(0))
+        await tb.wait_for(lambda: sum(filler.done() for filler in fillers) > answered, 4000,
+                          "a filler answered after a credit returned")
+    wrong = [filler.result().resp for filler in fillers if filler.result().resp != OKAY]
+    if wrong:
+        raise AssertionError(f"fillers answered {wrong}")
+    tb.log.info("every filler answered, %d held credits", len(tb.port.held_credits))
+
+
+def b_presented(watch, request):
+    return next((b.presented for b in watch.b_answers
+                 if b.axi_id == request.axi_id and b.accepted == request.done_cycle), None)
 
 
 async def write_deadline_aw_in_decode(dut, seed):
-    """A short write stalled on W with two 4 KB bursts accepted behind it, at the smallest timeout.
+    """A short write stalled on refused W data with two 4 KB bursts accepted behind it, at the smallest timeout.
 
-    The host withholds W from the short write until the disable request rises.
-    One 4 KB burst has 256 beats of 16 bytes and the other 64 full beats. The
-    seed draws the short write's shape, the gap after its AW and the order of
-    the long bursts.
+    The device advertises one posted header and withholds its credits, and
+    256-byte writes fill the posted path until the block refuses the W data
+    of one. Credits are then returned one at a time until every filler is
+    answered, which moves the P queue head, so that only a write deadline can
+    fire. The posted data store stays full, so the short write is held
+    without its B and the long bursts are refused. The short write
+    follows, then the long bursts. One 4 KB burst has 256 beats of 16 bytes
+    and the other 64 full beats. The seed draws the short write's shape, the
+    gap after its AW and the order of the long bursts.
     """
-    tb = Testbench(dut, seed=seed)
+    tb = Testbench(dut, link_config=LinkConfig(name="device", seed=seed, advertise=ONE_POSTED_HEADER), seed=seed)
     rng = random.Random(seed)
     await tb.bring_up(mps_code=1)
     await tb.write_reg("LRC_CPL_TIMEOUT", 0)
     await tb.write_reg("LRC_CFG_DEVICE_CONTROL2", SMALLEST_RANGE << tb.reg("LRC_CFG_DEVCTL2_CTO_VALUE_SHIFT"))
     tb.watch_answers()
     watch = PortWatch(tb)
+    channel = WChannel(tb)
 
     # W beats of every write queue in the AxiMaster, so that later AWs are not held behind them
     tb.cpu.master.write_if.w_channel.queue_occupancy_limit = -1
@@ -1078,41 +1121,68 @@ async def write_deadline_aw_in_decode(dut, seed):
     tb.log.info("short write %d beats of %d bytes, gap %d, long bursts %s", short_beats, 1 << short_size, gap,
                 [f"ID {axi_id} size {1 << size}" for size, axi_id in shapes])
 
-    tb.cpu.hold("w", True)
-    aws = len(tb.monitor.aw_log)
     start = tb.cycle
-    writes = [cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x1000, fill(seed, short_beats << short_size),
-                                             axi_id=1, size=short_size))]
+    tb.port.hold_credit.add("P")
+    writes = await fill_posted_path(tb, channel)
+    await answer_fillers(tb, writes)
+    aws = len(tb.monitor.aw_log)
+    writes.append(cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x1000, fill(seed, short_beats << short_size),
+                                                 axi_id=1, size=short_size)))
     await tb.wait_for(lambda: len(tb.monitor.aw_log) > aws, 400, "AW of the short write")
     await tb.cycles(gap)
     for index, (size, axi_id) in enumerate(shapes):
         writes.append(cocotb.start_soon(tb.cpu.write(LONG_BASE + 0x1000 * index, fill(seed + axi_id, 4096),
                                                      axi_id=axi_id, size=size)))
     await tb.wait_for(lambda: watch.rise_after(start) is not None, SMALLEST_TIMEOUT + 4000, "link_disable_req")
-    tb.cpu.hold("w", False)
     for write in writes:
         await tb.within(write, 4000, "write answered after the disable request")
-    tb.measure_answers(f"write_deadline_aw_in_decode_s{seed}", SMALLEST_TIMEOUT)
+    deadlines = write_deadlines(tb, channel, SMALLEST_TIMEOUT)
+    measure_write_answers(tb, f"write_deadline_aw_in_decode_s{seed}", deadlines, SMALLEST_TIMEOUT, start)
 
     errors = []
+    disable = watch.rise_after(start)
+    first = expected_detection(deadlines, start)
     accepted = tb.monitor.aw_log[aws:]
-    tb.log.info("AW at %s, disable request at %d", [(cycle, axi_id) for cycle, axi_id, _ in accepted],
-                watch.rise_after(start))
+    tb.log.info("AW at %s, disable request at %d", [(cycle, axi_id) for cycle, axi_id, _ in accepted], disable)
+    if first is None:
+        errors.append(f"disable request at {disable} with no deadline passed")
+    else:
+        tb.log.info("first deadline %d of write ID %d accepted at %d, %d beats counted, %d paused", first.due,
+                    first.request.axi_id, first.request.accept_cycle, first.counted, first.paused)
+        if not first.due <= disable <= first.due + TRIGGER_BUDGET:
+            errors.append(f"disable request at {disable}, first deadline {first.due}, budget {TRIGGER_BUDGET}")
     for axi_id in (1, 2, 3):
         answers = [b for b in watch.b_answers if b.axi_id == axi_id and b.accepted > start]
         aw = [cycle for cycle, aid, _ in accepted if aid == axi_id]
         if len(aw) != 1 or len(answers) != 1:
             errors.append(f"write ID {axi_id}: {len(aw)} AW and {len(answers)} B")
             continue
-        waited = answers[0].accepted - aw[0]
         tb.log.info("write ID %d: AW at %d, B after AW + timeout + %d, resp %d", axi_id, aw[0],
-                    waited - SMALLEST_TIMEOUT, answers[0].resp)
-        if waited > SMALLEST_TIMEOUT + ANSWER_MARGIN:
-            errors.append(f"write ID {axi_id} answered {waited} cycles after its AW at {aw[0]}, "
-                          f"bound {SMALLEST_TIMEOUT} + 64")
+                    answers[0].accepted - aw[0] - SMALLEST_TIMEOUT, answers[0].resp)
+    short = next((deadline for deadline in deadlines if deadline.request.axi_id == 1
+                  and deadline.request.accept_cycle > start), None)
+    if short is not None:
+        if short.request.done_cycle is not None and short.request.done_cycle < disable:
+            errors.append(f"short write answered at {short.request.done_cycle}, before the disable request")
+        if short.request.responses != [SLVERR]:
+            errors.append(f"short write answered {short.request.responses}, expected SLVERR")
+
+    # The drain is raised with the disable request and acted on a cycle later
+    drain = disable + 2
+    for deadline in deadlines:
+        request = deadline.request
+        if request.accept_cycle > start and request.done_cycle is not None:
+            presented = b_presented(watch, request)
+            if request.responses[-1] not in contained_write_answers(presented, drain):
+                errors.append(f"write ID {request.axi_id} at {request.address:#x} B {request.responses} presented "
+                              f"at {presented}, drain at {drain}")
+    errors += write_answer_errors(tb, deadlines, SMALLEST_TIMEOUT, start)
     status = await contain_status(tb)
     if not status & tb.reg("LRC_CONTAIN_STA_CAUSE_DEADLINE"):
         errors.append(f"CONTAIN_STATUS {status:#x} without CAUSE_DEADLINE")
+    if status & tb.reg("LRC_CONTAIN_STA_CAUSE_FATAL"):
+        errors.append(f"CONTAIN_STATUS {status:#x} with CAUSE_FATAL, so the P queue head timer fired too")
+    tb.port.return_held_credits()
     if status & tb.reg("LRC_CONTAIN_STA_ACTIVE"):
         await release_containment(tb)
         await tb.link_active(40000)
