@@ -1189,6 +1189,78 @@ async def write_deadline_aw_in_decode(dut, seed):
     finish(tb, errors)
 
 
+# W HELD AT THE HOST
+HELD_SHAPES = (              # address, bytes, ID, AWSIZE (None for full beats)
+    (MEM_WINDOW + 0x1000, 256, 5, None),
+    (MEM_WINDOW + 0x3000, 64, 1, None),
+    (MEM_WINDOW + 0x5000, 4096, 3, 4),
+)
+
+
+@cocotb.test()
+async def write_deadline_w_held_by_host(dut):
+    """W held at the host for twice the timeout: the write and two behind it are answered OKAY after their data.
+
+    The writes behind the first are on other IDs, and the last has 256 beats
+    of 16 bytes, so its deadline is brought forward by 488 cycles and only
+    the pause keeps it from passing before its data. No containment and no
+    error may follow.
+    """
+    tb = Testbench(dut)
+    await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
+    tb.watch_answers()
+    watch = PortWatch(tb)
+    channel = WChannel(tb)
+    tb.cpu.master.write_if.w_channel.queue_occupancy_limit = -1
+    start = tb.cycle
+
+    tb.cpu.hold("w", True)
+    aws = len(tb.monitor.aw_log)
+    writes = [cocotb.start_soon(tb.cpu.write(address, fill(50 + index, length), axi_id=axi_id, size=size))
+              for index, (address, length, axi_id, size) in enumerate(HELD_SHAPES)]
+    await tb.wait_for(lambda: len(tb.monitor.aw_log) >= aws + len(HELD_SHAPES), 400, "AW of every write")
+    held_from = tb.monitor.aw_log[aws][0]
+    await tb.wait_for(lambda: tb.cycle >= held_from + 2 * TIMEOUT, 2 * TIMEOUT + 100, "end of the hold")
+    tb.cpu.hold("w", False)
+    tb.log.info("AW at %s, W released at %d", [(cycle, axi_id) for cycle, axi_id, _ in tb.monitor.aw_log[aws:]],
+                tb.cycle)
+
+    errors = []
+    for write, (address, _, axi_id, _) in zip(writes, HELD_SHAPES):
+        result = await tb.within(write, 4000, "write answered after its W data")
+        if result.resp != OKAY:
+            errors.append(f"write ID {axi_id} at {address:#x} resp {int(result.resp)}, expected OKAY")
+    deadlines = [deadline for deadline in write_deadlines(tb, channel, TIMEOUT)
+                 if deadline.request.accept_cycle > start]
+    for deadline in deadlines:
+        request = deadline.request
+        tb.log.info("write ID %d: AW at %d, %d beats counted, %d paused, last W at %s, B at %s", request.axi_id,
+                    request.accept_cycle, deadline.counted, deadline.paused, deadline.last_w, request.done_cycle)
+        if deadline.last_w is None or request.done_cycle is None or request.done_cycle <= deadline.last_w:
+            errors.append(f"write ID {request.axi_id}: B at {request.done_cycle}, last W beat at {deadline.last_w}")
+        if deadline.paused < TIMEOUT + ANSWER_MARGIN:
+            errors.append(f"write ID {request.axi_id}: only {deadline.paused} paused cycles, so the hold missed "
+                          "the case")
+    errors += write_answer_errors(tb, deadlines, TIMEOUT, start)
+
+    def delivered():
+        return all(tb.device_bytes(tb.outbound.decode(address).address, length) == fill(50 + index, length)
+                   for index, (address, length, _, _) in enumerate(HELD_SHAPES))
+
+    await tb.wait_for(delivered, 2000, "written data at the device")
+    disable = watch.rise_after(start)
+    if disable is not None:
+        errors.append(f"link_disable_req rose at {disable}")
+    status = await contain_status(tb)
+    if status:
+        errors.append(f"CONTAIN_STATUS {status:#x}, expected clear")
+    logged = await tb.read_reg("LRC_VSEC_ERR_STATUS")
+    if logged:
+        timeout = logged >> tb.reg("LRC_ERR_CPL_TIMEOUT") & 1
+        errors.append(f"ERR_STATUS {logged:#x} (completion timeout {timeout}), expected clear")
+    finish(tb, errors)
+
+
 def register(name, body):
     async def test(dut):
         await body(dut)

@@ -25,6 +25,7 @@ TESTS = [
     "write_deadline_aw_in_decode_s11",
     "write_deadline_aw_in_decode_s23",
     "write_deadline_aw_in_decode_s37",
+    "write_deadline_w_held_by_host",
 ]
 
 
