@@ -788,6 +788,9 @@ async def trigger_latency_write_deadline(dut):
     await tb.wait_for(lambda: tb.cycle >= detection - 150, TIMEOUT, "shortly before the deadline")
     await run.open()
     errors += await run.close(detection, "LRC_CONTAIN_STA_CAUSE_DEADLINE")
+    disable = watch.rise_after(since)
+    if disable < detection:
+        errors.append(f"link_disable_req at {disable}, before the deadline at {detection}")
     result = await tb.within(blocked, 2000, "refused write answered")
     if result.resp != SLVERR:
         errors.append(f"refused write resp {int(result.resp)}, expected SLVERR")
