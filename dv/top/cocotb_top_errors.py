@@ -655,9 +655,9 @@ async def spend_posted_credit(tb, address=MEM_WINDOW + 0x400):
 
 
 async def start_stalled_write(tb, address, axi_id, seed, host_delay=0):
-    """A 4 KB write of 16-byte beats, started once the posted credit is spent, with its AW handshake.
+    """A 4 KB write of 16-byte beats and the cycle of its AW handshake.
 
-    The host holds the W data back for host_delay cycles after the AW handshake.
+    The host holds the W data back for host_delay cycles after the handshake.
     """
     aws = len(tb.monitor.aw_log)
     tb.cpu.hold("w", bool(host_delay))
