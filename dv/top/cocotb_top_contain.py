@@ -6,11 +6,13 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
-from cocotb_top_errors import contain_status, fill, release_containment, trickle_posted_credits
+from cocotb_top_errors import (ONE_POSTED_HEADER, WChannel, contain_status, deadline_of, expected_detection, fill,
+                               measure_write_answers, release_containment, spend_posted_credit, start_stalled_write,
+                               trickle_posted_credits, w_refused, write_answer_errors, write_deadlines)
 from env.link_model import LinkConfig
 from env.ltssm import LtssmDelays, signal_bit
 from env.tlp import CFGWR0, ERR_FATAL, IOWR, MSG_ROUTE_RC, decode, msg_tlp
-from model.refmodel import OKAY, SLVERR, WIN_IO, Window
+from model.refmodel import OKAY, SLVERR, WIN_IO, Window, contained_write_answers
 from model.rules import read_bytes_wanted
 from model.scoreboard import ContainmentChecker
 from tb import CLOCK_PS, DEVICE_ID, HOST_BUFFER, MEM_WINDOW, Testbench, measure
@@ -23,6 +25,7 @@ LANES = 64
 ALL_ONES = (1 << 512) - 1
 SMALLEST_RANGE = 0x1          # Device Control 2 completion timeout value of 39,975 cycles
 SMALLEST_TIMEOUT = 39975
+HOST_DELAY = 400              # cycles the host holds W back after the AW of a write the block then refuses
 IO_WINDOW = 0x7000_0000
 IO_TARGET = 0x1000
 NP_WRITE_TAGS = 8
@@ -754,25 +757,54 @@ async def trigger_latency_surprise_down(dut):
 
 @cocotb.test()
 async def trigger_latency_write_deadline(dut):
-    """AW deadline with W held: detection is AW acceptance plus the timeout."""
-    tb, watch = await trigger_bring_up(dut)
+    """AW deadline of a write whose W data the block refuses: detection is the write's deadline.
+
+    The device advertises one posted header and withholds its credits. The
+    write has 256 beats of 16 bytes, each its own MWr, so the P queue is full
+    early in the burst, and its deadline, brought forward by its 256 beats,
+    comes long before the P queue head timer. The host holds the W data back
+    for a while after the AW, which moves the deadline later by as many cycles.
+    """
+    tb = Testbench(dut, link_config=LinkConfig(name="device", advertise=ONE_POSTED_HEADER), ltssm=SLOW_DISABLE)
+    await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
+    tb.port.swallow_requests = True
+    tb.driver.log_rx_ends = True
+    watch = PortWatch(tb)
     tb.watch_answers()
-    tb.cpu.hold("w", True)
-    aws = len(tb.monitor.aw_log)
-    blocked = cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x1000, fill(21, 256), axi_id=5))
-    await tb.wait_for(lambda: len(tb.monitor.aw_log) > aws, 400, "AW of the held write")
-    detection = tb.monitor.aw_log[aws][0] + TIMEOUT
+    channel = WChannel(tb)
+    since = tb.cycle
+    errors = []
+    await spend_posted_credit(tb)
+    blocked, accepted = await start_stalled_write(tb, MEM_WINDOW + 0x1000, 5, 21, HOST_DELAY)
+    await w_refused(tb, channel)
+    stalled = deadline_of(write_deadlines(tb, channel, TIMEOUT), accepted)
+    detection = stalled.due
+    if stalled.paused < HOST_DELAY:
+        errors.append(f"{stalled.paused} paused cycles, fewer than the {HOST_DELAY} the host held W back")
+    tb.log.info("stalled write: AW at %d, %d beats counted, %d paused, deadline %d", accepted, stalled.counted,
+                stalled.paused, detection)
+
     run = TriggerRun(tb, watch, "write_deadline")
     await tb.wait_for(lambda: tb.cycle >= detection - 150, TIMEOUT, "shortly before the deadline")
     await run.open()
-    await tb.wait_for(lambda: watch.rise_after(detection - 100) is not None, 400, "link_disable_req")
-    tb.cpu.hold("w", False)
-    errors = await run.close(detection, "LRC_CONTAIN_STA_CAUSE_DEADLINE")
-    result = await tb.within(blocked, 400, "held write answered")
+    errors += await run.close(detection, "LRC_CONTAIN_STA_CAUSE_DEADLINE")
+    disable = watch.rise_after(since)
+    if disable < detection:
+        errors.append(f"link_disable_req at {disable}, before the deadline at {detection}")
+    result = await tb.within(blocked, 2000, "refused write answered")
     if result.resp != SLVERR:
-        errors.append(f"held write resp {int(result.resp)}, expected SLVERR")
-    tb.measure_answers("trigger_latency_write_deadline", TIMEOUT, ("write", "read"))
-    errors += tb.late_answers("write", TIMEOUT) + tb.late_answers("read", TIMEOUT)
+        errors.append(f"refused write resp {int(result.resp)}, expected SLVERR")
+    deadlines = write_deadlines(tb, channel, TIMEOUT)
+    first = expected_detection(deadlines, since)
+    if first is not deadline_of(deadlines, accepted) or first.due != detection:
+        errors.append(f"first deadline to pass {first}, expected the refused write's at {detection}")
+    status = await contain_status(tb)
+    if status & tb.reg("LRC_CONTAIN_STA_CAUSE_FATAL"):
+        errors.append(f"CONTAIN_STATUS {status:#x} with CAUSE_FATAL, so the P queue head timer fired too")
+    tb.measure_answers("trigger_latency_write_deadline", TIMEOUT, ("read",))
+    measure_write_answers(tb, "trigger_latency_write_deadline", deadlines, TIMEOUT, since)
+    errors += write_answer_errors(tb, deadlines, TIMEOUT, since) + tb.late_answers("read", TIMEOUT)
+    tb.port.return_held_credits()
     finish(tb, errors)
 
 
@@ -1021,23 +1053,66 @@ async def quarantine_queued(dut, mode, name):
 # WRITES HELD IN DECODE
 DECODE_SEEDS = (11, 23, 37)
 LONG_BASE = MEM_WINDOW + 0x40000
+FILL_BASE = MEM_WINDOW + 0x60000
+FILL_WAIT = 32                # cycles a filler's four W beats may take before the posted path counts as full
+
+
+async def fill_posted_path(tb, channel):
+    """256-byte writes on ID 0, one at a time, until the block refuses the W data of one."""
+    fillers = []
+    for index in range(128):
+        wanted = len(channel.taken) + 4
+        fillers.append(cocotb.start_soon(tb.cpu.write(FILL_BASE + 0x100 * index, fill(index, 256), axi_id=0)))
+        for _ in range(FILL_WAIT):
+            await RisingEdge(tb.dut.clk)
+            if len(channel.taken) >= wanted:
+                break
+        if len(channel.taken) < wanted:
+            tb.log.info("posted path full after %d fillers, %d W beats taken", index, len(channel.taken))
+            return fillers
+    raise AssertionError(f"{len(fillers)} fillers taken with posted credits withheld")
+
+
+async def answer_fillers(tb, fillers):
+    """Return held posted credits one at a time until every filler is answered."""
+    while not all(filler.done() for filler in fillers):
+        answered = sum(filler.done() for filler in fillers)
+        await tb.wait_for(lambda: tb.port.held_credits, 4000, "a posted credit held by the device")
+        tb.link.release(*tb.port.held_credits.pop(0))
+        await tb.wait_for(lambda: sum(filler.done() for filler in fillers) > answered, 4000,
+                          "a filler answered after a credit returned")
+    wrong = [filler.result().resp for filler in fillers if filler.result().resp != OKAY]
+    if wrong:
+        raise AssertionError(f"fillers answered {wrong}")
+    tb.log.info("every filler answered, %d held credits", len(tb.port.held_credits))
+
+
+def b_presented(watch, request):
+    return next((b.presented for b in watch.b_answers
+                 if b.axi_id == request.axi_id and b.accepted == request.done_cycle), None)
 
 
 async def write_deadline_aw_in_decode(dut, seed):
-    """A short write stalled on W with two 4 KB bursts accepted behind it, at the smallest timeout.
+    """A short write stalled on refused W data with two 4 KB bursts accepted behind it, at the smallest timeout.
 
-    The host withholds W from the short write until the disable request rises.
-    One 4 KB burst has 256 beats of 16 bytes and the other 64 full beats. The
-    seed draws the short write's shape, the gap after its AW and the order of
-    the long bursts.
+    The device advertises one posted header and withholds its credits, and
+    256-byte writes fill the posted path until the block refuses the W data
+    of one. Credits are then returned one at a time until every filler is
+    answered, which moves the P queue head, so that only a write deadline can
+    fire. The posted data store stays full, so the short write is held
+    without its B and the long bursts are refused. The short write
+    follows, then the long bursts. One 4 KB burst has 256 beats of 16 bytes
+    and the other 64 full beats. The seed draws the short write's shape, the
+    gap after its AW and the order of the long bursts.
     """
-    tb = Testbench(dut, seed=seed)
+    tb = Testbench(dut, link_config=LinkConfig(name="device", seed=seed, advertise=ONE_POSTED_HEADER), seed=seed)
     rng = random.Random(seed)
     await tb.bring_up(mps_code=1)
     await tb.write_reg("LRC_CPL_TIMEOUT", 0)
     await tb.write_reg("LRC_CFG_DEVICE_CONTROL2", SMALLEST_RANGE << tb.reg("LRC_CFG_DEVCTL2_CTO_VALUE_SHIFT"))
     tb.watch_answers()
     watch = PortWatch(tb)
+    channel = WChannel(tb)
 
     # W beats of every write queue in the AxiMaster, so that later AWs are not held behind them
     tb.cpu.master.write_if.w_channel.queue_occupancy_limit = -1
@@ -1049,44 +1124,143 @@ async def write_deadline_aw_in_decode(dut, seed):
     tb.log.info("short write %d beats of %d bytes, gap %d, long bursts %s", short_beats, 1 << short_size, gap,
                 [f"ID {axi_id} size {1 << size}" for size, axi_id in shapes])
 
-    tb.cpu.hold("w", True)
-    aws = len(tb.monitor.aw_log)
     start = tb.cycle
-    writes = [cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x1000, fill(seed, short_beats << short_size),
-                                             axi_id=1, size=short_size))]
+    tb.port.hold_credit.add("P")
+    writes = await fill_posted_path(tb, channel)
+    await answer_fillers(tb, writes)
+    aws = len(tb.monitor.aw_log)
+    writes.append(cocotb.start_soon(tb.cpu.write(MEM_WINDOW + 0x1000, fill(seed, short_beats << short_size),
+                                                 axi_id=1, size=short_size)))
     await tb.wait_for(lambda: len(tb.monitor.aw_log) > aws, 400, "AW of the short write")
     await tb.cycles(gap)
     for index, (size, axi_id) in enumerate(shapes):
         writes.append(cocotb.start_soon(tb.cpu.write(LONG_BASE + 0x1000 * index, fill(seed + axi_id, 4096),
                                                      axi_id=axi_id, size=size)))
     await tb.wait_for(lambda: watch.rise_after(start) is not None, SMALLEST_TIMEOUT + 4000, "link_disable_req")
-    tb.cpu.hold("w", False)
     for write in writes:
         await tb.within(write, 4000, "write answered after the disable request")
-    tb.measure_answers(f"write_deadline_aw_in_decode_s{seed}", SMALLEST_TIMEOUT)
+    deadlines = write_deadlines(tb, channel, SMALLEST_TIMEOUT)
+    measure_write_answers(tb, f"write_deadline_aw_in_decode_s{seed}", deadlines, SMALLEST_TIMEOUT, start)
 
     errors = []
+    disable = watch.rise_after(start)
+    first = expected_detection(deadlines, start)
     accepted = tb.monitor.aw_log[aws:]
-    tb.log.info("AW at %s, disable request at %d", [(cycle, axi_id) for cycle, axi_id, _ in accepted],
-                watch.rise_after(start))
+    tb.log.info("AW at %s, disable request at %d", [(cycle, axi_id) for cycle, axi_id, _ in accepted], disable)
+    if first is None:
+        errors.append(f"disable request at {disable} with no deadline passed")
+    else:
+        tb.log.info("first deadline %d of write ID %d accepted at %d, %d beats counted, %d paused", first.due,
+                    first.request.axi_id, first.request.accept_cycle, first.counted, first.paused)
+        if not first.due <= disable <= first.due + TRIGGER_BUDGET:
+            errors.append(f"disable request at {disable}, first deadline {first.due}, budget {TRIGGER_BUDGET}")
     for axi_id in (1, 2, 3):
         answers = [b for b in watch.b_answers if b.axi_id == axi_id and b.accepted > start]
         aw = [cycle for cycle, aid, _ in accepted if aid == axi_id]
         if len(aw) != 1 or len(answers) != 1:
             errors.append(f"write ID {axi_id}: {len(aw)} AW and {len(answers)} B")
             continue
-        waited = answers[0].accepted - aw[0]
         tb.log.info("write ID %d: AW at %d, B after AW + timeout + %d, resp %d", axi_id, aw[0],
-                    waited - SMALLEST_TIMEOUT, answers[0].resp)
-        if waited > SMALLEST_TIMEOUT + ANSWER_MARGIN:
-            errors.append(f"write ID {axi_id} answered {waited} cycles after its AW at {aw[0]}, "
-                          f"bound {SMALLEST_TIMEOUT} + 64")
+                    answers[0].accepted - aw[0] - SMALLEST_TIMEOUT, answers[0].resp)
+    short = next((deadline for deadline in deadlines if deadline.request.axi_id == 1
+                  and deadline.request.accept_cycle > start), None)
+    if short is not None:
+        if short.request.done_cycle is not None and short.request.done_cycle < disable:
+            errors.append(f"short write answered at {short.request.done_cycle}, before the disable request")
+        if short.request.responses != [SLVERR]:
+            errors.append(f"short write answered {short.request.responses}, expected SLVERR")
+
+    # The drain is raised with the disable request and acted on a cycle later
+    drain = disable + 2
+    for deadline in deadlines:
+        request = deadline.request
+        if request.accept_cycle > start and request.done_cycle is not None:
+            presented = b_presented(watch, request)
+            if request.responses[-1] not in contained_write_answers(presented, drain):
+                errors.append(f"write ID {request.axi_id} at {request.address:#x} B {request.responses} presented "
+                              f"at {presented}, drain at {drain}")
+    errors += write_answer_errors(tb, deadlines, SMALLEST_TIMEOUT, start)
     status = await contain_status(tb)
     if not status & tb.reg("LRC_CONTAIN_STA_CAUSE_DEADLINE"):
         errors.append(f"CONTAIN_STATUS {status:#x} without CAUSE_DEADLINE")
+    if status & tb.reg("LRC_CONTAIN_STA_CAUSE_FATAL"):
+        errors.append(f"CONTAIN_STATUS {status:#x} with CAUSE_FATAL, so the P queue head timer fired too")
+    tb.port.return_held_credits()
     if status & tb.reg("LRC_CONTAIN_STA_ACTIVE"):
         await release_containment(tb)
         await tb.link_active(40000)
+    finish(tb, errors)
+
+
+# W HELD AT THE HOST
+HELD_SHAPES = (              # address, bytes, ID, AWSIZE (None for full beats)
+    (MEM_WINDOW + 0x1000, 256, 5, None),
+    (MEM_WINDOW + 0x3000, 64, 1, None),
+    (MEM_WINDOW + 0x5000, 4096, 3, 4),
+)
+
+
+@cocotb.test()
+async def write_deadline_w_held_by_host(dut):
+    """W held at the host for twice the timeout: the write and two behind it are answered OKAY after their data.
+
+    The writes behind the first are on other IDs, and the last has 256 beats
+    of 16 bytes, so its deadline is brought forward by 488 cycles and only
+    the pause keeps it from passing before its data. No containment and no
+    error may follow.
+    """
+    tb = Testbench(dut)
+    await tb.bring_up(mps_code=1, timeout_cycles=TIMEOUT)
+    tb.watch_answers()
+    watch = PortWatch(tb)
+    channel = WChannel(tb)
+    tb.cpu.master.write_if.w_channel.queue_occupancy_limit = -1
+    start = tb.cycle
+
+    tb.cpu.hold("w", True)
+    aws = len(tb.monitor.aw_log)
+    writes = [cocotb.start_soon(tb.cpu.write(address, fill(50 + index, length), axi_id=axi_id, size=size))
+              for index, (address, length, axi_id, size) in enumerate(HELD_SHAPES)]
+    await tb.wait_for(lambda: len(tb.monitor.aw_log) >= aws + len(HELD_SHAPES), 400, "AW of every write")
+    held_from = tb.monitor.aw_log[aws][0]
+    await tb.wait_for(lambda: tb.cycle >= held_from + 2 * TIMEOUT, 2 * TIMEOUT + 100, "end of the hold")
+    tb.cpu.hold("w", False)
+    tb.log.info("AW at %s, W released at %d", [(cycle, axi_id) for cycle, axi_id, _ in tb.monitor.aw_log[aws:]],
+                tb.cycle)
+
+    errors = []
+    for write, (address, _, axi_id, _) in zip(writes, HELD_SHAPES):
+        result = await tb.within(write, 4000, "write answered after its W data")
+        if result.resp != OKAY:
+            errors.append(f"write ID {axi_id} at {address:#x} resp {int(result.resp)}, expected OKAY")
+    deadlines = [deadline for deadline in write_deadlines(tb, channel, TIMEOUT)
+                 if deadline.request.accept_cycle > start]
+    for deadline in deadlines:
+        request = deadline.request
+        tb.log.info("write ID %d: AW at %d, %d beats counted, %d paused, last W at %s, B at %s", request.axi_id,
+                    request.accept_cycle, deadline.counted, deadline.paused, deadline.last_w, request.done_cycle)
+        if deadline.last_w is None or request.done_cycle is None or request.done_cycle <= deadline.last_w:
+            errors.append(f"write ID {request.axi_id}: B at {request.done_cycle}, last W beat at {deadline.last_w}")
+        if deadline.paused < TIMEOUT + ANSWER_MARGIN:
+            errors.append(f"write ID {request.axi_id}: only {deadline.paused} paused cycles, so the hold missed "
+                          "the case")
+    errors += write_answer_errors(tb, deadlines, TIMEOUT, start)
+
+    def delivered():
+        return all(tb.device_bytes(tb.outbound.decode(address).address, length) == fill(50 + index, length)
+                   for index, (address, length, _, _) in enumerate(HELD_SHAPES))
+
+    await tb.wait_for(delivered, 2000, "written data at the device")
+    disable = watch.rise_after(start)
+    if disable is not None:
+        errors.append(f"link_disable_req rose at {disable}")
+    status = await contain_status(tb)
+    if status:
+        errors.append(f"CONTAIN_STATUS {status:#x}, expected clear")
+    logged = await tb.read_reg("LRC_VSEC_ERR_STATUS")
+    if logged:
+        timeout = logged >> tb.reg("LRC_ERR_CPL_TIMEOUT") & 1
+        errors.append(f"ERR_STATUS {logged:#x} (completion timeout {timeout}), expected clear")
     finish(tb, errors)
 
 
