@@ -157,7 +157,7 @@ covering test does not exist yet says so.
        takes the blocked data and answers the write.
      - ``dv/unit/outbound`` AW deadline; ``dv/unit/transmit`` P-head timer;
        top level ``dr15_posted_credit_withheld``,
-       ``dr15_aw_deadline_w_held``, ``dr15_aw_deadline_head_moving``
+       ``dr15_aw_deadline_w_refused``, ``dr15_aw_deadline_head_moving``
    * - DR-16
      - A read times out, its tag leaves quarantine one period later and is
        reused for a read of the same register. The device then answers the old

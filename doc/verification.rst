@@ -304,12 +304,13 @@ coverage notes describe.
        its AW plus timeout plus 64
      - none
      - DR-15
-   * - ``dr15_aw_deadline_w_held``
-     - W held after AW past the timeout: disable request and SLVERR within
-       timeout plus 64, no MWr on the link, new requests answered without a
-       TLP, release and traffic. Every write and read before the release,
-       also the write made before the hold, is answered within its AW or AR
-       plus timeout plus 64
+   * - ``dr15_aw_deadline_w_refused``
+     - Posted credits withheld until the block refuses the offered W data of
+       a write past its timeout: disable request and SLVERR within its paused
+       bound, no MWr on the link, new requests answered without a TLP,
+       release and traffic. Every write and read before the release, also the
+       write made before the stall, is answered within its AW or AR plus
+       timeout plus 64, plus its paused cycles for a write
      - ``cp_aw_deadline``
      - DR-15
    * - ``dr15_aw_deadline_head_moving``
@@ -454,8 +455,9 @@ coverage notes describe.
          answers, plus the timeout, with the reads 400 cycles apart and
          STORM_WINDOW 200
        - ``surprise_down``: the first edge that samples ``link_up`` low
-       - ``write_deadline``: AW of a 256-byte write with W held, plus the
-         timeout. This test also fails when the write or the read is
+       - ``write_deadline``: AW of a 4 KB write whose W data the block
+         refuses (posted credits withheld), plus the timeout and the cycles
+         in which the host held W back before it was offered. This test also fails when the write or the read is
          answered later than its AW or AR plus timeout plus 64
        - ``posted_progress``: B of the write that heads the P queue after
          the device's posted credits are used up, plus the timeout
@@ -484,13 +486,15 @@ coverage notes describe.
      - none
      - containment target, answer bound
    * - ``write_deadline_aw_in_decode_s11`` .. ``_s37``
-     - Timeout from Device Control 2 value 1h (39,975 cycles). A write of
-       one to four beats has its W held by the host until the disable
-       request rises, and two 4 KB writes follow its AW, one of 256 beats of
-       16 bytes and one of 64 full beats. The seed draws the short write, the
-       gap after its AW and the order of the long ones. Every write gets
-       exactly one B within its AW plus timeout plus 64, and CAUSE_DEADLINE
-       is set
+     - Timeout from Device Control 2 value 1h (39,975 cycles). Posted
+       credits are withheld until the block refuses W data, and a write of
+       one to four beats is then followed by two 4 KB writes, one of 256
+       beats of 16 bytes and one of 64 full beats. The seed draws the short
+       write, the gap after its AW and the order of the long ones. The
+       disable request rises within 16 cycles of the first deadline computed
+       from the AW and W logs, every write gets exactly one B within its AW
+       plus timeout plus 64 plus its paused cycles, and CAUSE_DEADLINE is
+       set without CAUSE_FATAL
      - none
      - DR-15, answer bound
    * - ``timeout_storm_s61`` .. ``timeout_storm_s64``
@@ -642,6 +646,99 @@ coverage notes describe.
        the table show which of these checks catch a fault
      - none
      - answer bound, ordering, where requests meet
+   * - ``write_deadline_w_held_by_host``
+     - The host holds the W data of a write for twice the timeout, with two
+       writes on other IDs accepted behind it, one of 4 KB in 16-byte beats.
+       Every write gets OKAY after its last W beat within its paused bound,
+       with no disable request, CONTAIN_STATUS and ERR_STATUS clear and the
+       data at the device
+     - none
+     - DR-58, answer bound
+   * - ``wrap_write_page_end``, ``wrap_write_narrow_page_end``
+     - WRAP writes whose wrap region ends at a 4 KB page end and that do not
+       start at the region base (16 beats of 64 bytes, and eight bursts of 2
+       to 16 beats of 4 to 64 bytes). Every MWr address and payload against
+       the model, B OKAY, no error and no containment
+     - none
+     - DR-54, WRAP bursts
+   * - ``wrap_read_page_end_32b``, ``_8b``, ``_256b``
+     - WRAP reads from 0xFF4, 0xFFC and 0xF80 of a page whose region ends at
+       the page end, completed by the device. Every beat OKAY with the device
+       bytes of its address, ERR_STATUS clear, no containment
+     - none
+     - DR-55, WRAP bursts
+   * - ``late_w_data_single_beat``, ``late_w_data_second_beat``
+     - At a timeout of 1,024 a write's W data, or its second beat, is offered
+       3,000 cycles late. B OKAY after the data, the MWr on the link, no
+       disable request, CONTAIN_STATUS and ERR_STATUS clear
+     - none
+     - DR-58
+   * - ``write_deadline_w_offered_credits_trickled``
+     - W data offered and refused behind posted credits returned one TLP per
+       300 cycles. Containment with CAUSE_DEADLINE within 16 cycles of the
+       oldest unanswered write's deadline, every write within its bound
+     - none
+     - DR-58, answer bound
+   * - ``cpl_timeout_readback``, ``timeout_ceiling_disable``,
+       ``_ffff0000``, ``_ffffffff``, ``_80000000``, ``_disable_range_1``,
+       ``_disable_range_a``
+     - CPL_TIMEOUT reads back as the register map stores it for writes of 1
+       to 0xFFFFFFFF. With Timeout Disable, CPL_TIMEOUT 0xFFFF0000,
+       0xFFFFFFFF or 0x80000000, or Device Control 2 0x11 or 0x1A, a read
+       answered 300 cycles after its MRd returns OKAY with its data and no
+       CPL_TIMEOUT is logged
+     - none
+     - DR-56, completion timeout
+   * - ``posted_b_at_trigger_d20``, ``_d40``, ``_d60``
+     - Six posted writes with BREADY low and two posted header credits, then
+       a software trigger, with BREADY raised 20, 40 or 60 cycles after the
+       disable request. A B presented before the drain keeps its response,
+       every other write gets SLVERR, and no further MWr reaches the link
+     - none
+     - DR-59, where requests meet
+   * - ``crs_visible_vendor_id``, ``crs_hidden_vendor_id``,
+       ``crs_visible_other_bytes``
+     - With CRS Software Visibility Enable and CRS on every try, 4-byte and
+       2-byte Vendor ID reads return 0001h with all-ones above it, OKAY. With
+       the enable clear, or for reads of byte 2, byte 3 or offset 8, all-ones
+       OKAY after exactly CRS_RETRY re-issues
+     - none
+     - DR-60, configuration space
+   * - ``rx_overflow_posted``, ``rx_overflow_np_reads``
+     - 200 MWr of 1 to 8 bytes, or 200 MRd, past the 127 header credits of
+       their class, with receiver overflow non-fatal and AWREADY or ARREADY
+       held. RX_OVERFLOW logged, no containment, exactly the TLPs beyond the
+       credits dropped (the base specification's receiver overflow check on
+       the credits the device model saw), every other TLP delivered once, in
+       order, with its data
+     - none
+     - DR-57, flow control
+   * - ``serr_enable_poisoned_write``, ``serr_enable_correctable_unreported``
+     - Command 0x0107 with every Device Control reporting enable and Root
+       Control clear. A poisoned MWr gives ROOT_ERR_STATUS 0x24 with the root
+       port's own ID as the uncorrectable source. A bad LCRC is logged with
+       ROOT_ERR_STATUS clear, and is reported only once Correctable Reporting
+       Enable is set
+     - none
+     - DR-61, error reporting
+   * - ``reduced_initfc_fits_buffers``, ``reduced_device_reads``,
+       ``reduced_device_writes``, ``reduced_cpu_reads``
+     - The top level built with ``LRC_FORMAL_CONFIG``. InitFC credits fit the
+       header queues and the posted ring, 60 device reads of 256 bytes and
+       200 device writes of 4 bytes within the advertised credits are each
+       handled once and in order, and forty 64-byte CPU reads return the
+       device's data, with no assertion
+     - none
+     - DR-62, configuration
+   * - ``link_down_mid_tlp``, ``link_down_cut_first_beat``,
+       ``link_down_cut_middle_beat``, ``link_down_cut_before_last_beat``
+     - Surprise down while a 256-byte device write is on ``link_rx``, cut
+       after its first, a middle or its second-last beat, then drain, release
+       and traffic. No assertion, the cut write never at the host, writes
+       complete before the down unchanged, writes after the link is back
+       delivered exactly once
+     - none
+     - DR-63, link down drain
    * - ``random_traffic_s11`` .. ``random_traffic_s41``
      - Four CPU and three device threads with random sizes, alignments,
        backpressure on every channel and the link, and MPS, strict mode, the
@@ -846,7 +943,7 @@ Each measurement prints one line ``MEASURE <name> <value> <unit> target
      - ``latency_cpl_to_r_split``
    * - ``<test>_b_past_timeout``
      - at most 64 cycles
-     - ``dr15_posted_credit_withheld``, ``dr15_aw_deadline_w_held``,
+     - ``dr15_posted_credit_withheld``, ``dr15_aw_deadline_w_refused``,
        ``dr15_aw_deadline_head_moving``, ``write_deadline_4k_smallest_timeout``,
        ``write_deadline_aw_in_decode_s<seed>``,
        ``trigger_latency_write_deadline``,
@@ -856,7 +953,7 @@ Each measurement prints one line ``MEASURE <name> <value> <unit> target
      - ``containment_err_fatal``, ``contain_split_read_err_fatal``,
        ``contain_split_read_ring_ecc``, ``contain_split_read_cpl_at_trigger``,
        ``release_held_at_containment``, ``release_held_at_link_down``,
-       ``surprise_down_mid_traffic``, ``dr15_aw_deadline_w_held``,
+       ``surprise_down_mid_traffic``, ``dr15_aw_deadline_w_refused``,
        ``trigger_latency_write_deadline``
    * - ``error_recovery_<direction>_lost``, ``_duplicated``,
        ``_out_of_order``, ``_unexpected``
@@ -882,11 +979,13 @@ TLPs that the link model rejected (transmit) or sent with a bad LCRC
 An answer figure is the worst time from the AW or AR handshake to the B or
 the last R beat, less the programmed completion timeout. It covers every
 write or read that the test has had answered when it measures, and cycles
-with BVALID or RVALID high and its READY low are left out. A test that also
+with BVALID or RVALID high and its READY low are left out. For a write, the
+cycles in which its deadline was paused (WVALID low before its last W beat)
+are left out too. A test that also
 runs on other seeds of the random initial state adds ``_init<seed>`` to the
 name (``containment_err_fatal_r_past_timeout_init11``).
 
-``dr15_posted_credit_withheld``, ``dr15_aw_deadline_w_held``,
+``dr15_posted_credit_withheld``, ``dr15_aw_deadline_w_refused``,
 ``parked_np_write_tags_quarantined`` and ``trigger_latency_write_deadline``
 also fail when one of their writes or reads misses the bound
 (``late_answers`` in ``dv/top/tb.py``). That check takes every request
