@@ -26,7 +26,6 @@ module lrc_axi_out_ticket
 
   localparam int unsigned DEPTH = 4;
   localparam int unsigned INDEX_BITS = $clog2(DEPTH);
-  localparam int unsigned CONTAIN_CYCLES = 16;  // as in lrc_tag_write
   localparam int unsigned DEADLINE_SLACK = 64 - ANSWER_MARGIN - CONTAIN_CYCLES;
   localparam int unsigned LEAD = 3;  // tracker cycles from a ticket to its expiry flag
 

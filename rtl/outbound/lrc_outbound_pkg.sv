@@ -8,6 +8,7 @@ package lrc_outbound_pkg;
   localparam int unsigned ID_BITS = 16;  // AXI ID as carried here, upper bits zero
   localparam int unsigned BLOCK_DW = 32;
   localparam int unsigned ANSWER_MARGIN = 24;  // cycles, acceptance and answer pipelines twice
+  localparam int unsigned CONTAIN_CYCLES = 16;  // detection to drain, the most containment may take
   localparam logic [31:0] DEFAULT_TIMEOUT = 32'd26_650_000;  // 50 ms at 533 MHz, below 2^31
 
   // Completion ring positions are DW indexes inside the configured ring, and

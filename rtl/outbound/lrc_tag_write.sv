@@ -54,7 +54,6 @@ module lrc_tag_write
   localparam int unsigned NP_BASE = CFG.num_tags - NP_TAGS;
   localparam int unsigned NP_INDEX_BITS = (NP_TAGS > 1) ? $clog2(NP_TAGS) : 1;
 
-  localparam int unsigned CONTAIN_CYCLES = 16;  // detection to drain, the most containment may take
   localparam int unsigned DRAIN_BEAT_CYCLES = 2;  // drain budget per W beat still to take
   localparam int unsigned OFFSET_SLACK = 64 - ANSWER_MARGIN;  // timeout_offset less the timeout
 
