@@ -9,9 +9,9 @@ calls (``syn/layout_cts.tcl``, ``syn/layout_repair.tcl`` and
 ``syn/layout_report.tcl``). None of them changes what synthesis does.
 
 A unit is laid out clean when every net is routed, the router reports no DRC
-violation, the worst setup slack at the slow corner (WC) and the worst hold
-slack at the fast corner (BC) are not negative, all at the core clock of
-1.876 ns. The clock is never relaxed to make a unit pass.
+violation, the worst setup and recovery slack at the slow corner (WC) and the
+worst hold and removal slack at the fast corner (BC) are not negative, all at
+the core clock of 1.876 ns. The clock is never relaxed to make a unit pass.
 
 Flow
 ----
@@ -24,10 +24,12 @@ Flow
   because detailed routing adds a little delay after the last repair.
 - ``syn/layout_report.tcl`` runs at the end of the final report and writes
   the figures of the table below to ``6_lrc_layout.rpt``: setup slack at WC,
-  hold slack at BC, cells and area without tap and filler cells, utilization
-  of the core, and the number of signal nets with two or more pins and no
-  wire. It also writes the worst input and output hold path at both corners,
-  with the clock paths expanded, to ``6_lrc_port_paths.rpt``.
+  hold slack at BC, recovery slack at WC and removal slack at BC on the
+  asynchronous pins of the registers, cells and area without tap and filler
+  cells, utilization of the core, and the number of signal nets with two or
+  more pins and no wire. It also writes the worst input and output hold path
+  at both corners and the worst recovery and removal path, with the clock
+  paths expanded, to ``6_lrc_port_paths.rpt``.
 - The router's DRC count comes from the route metrics and is checked against
   the last DRC report. Run time is the sum of the flow steps and memory the
   peak of any step, both from the flow's own elapsed-time report
@@ -37,7 +39,9 @@ Port delays
 -----------
 
 The SDC gives every port half a cycle (938 ps maximum) and a minimum delay of
-20 ps, against an ideal clock. Once the clock tree is built, the registers of
+20 ps, against an ideal clock. ``rst_n`` is one of them. It carries the
+release of ``lrc_rst_sync``, which is timed for recovery at WC and removal at
+BC at every register with an asynchronous reset or set. Once the clock tree is built, the registers of
 a unit see the clock 100 ps or more late at WC, and a 20 ps minimum input
 delay against the ideal clock would ask for hold buffers on every input path.
 In the full design the registers on the other side of a port hang on the same
@@ -48,7 +52,9 @@ it checks, so WC paths see the WC tree and BC paths the BC tree.
 
 ``syn/layout_cts.tcl`` sets these delays just before each timing repair on
 the built tree, after the clock tree step and again after global routing,
-and the later steps keep them. Inputs refer to the register that the clock
+and the later steps keep them. ``rst_n`` is tied like every other input, so
+repair buffers the reset tree for recovery and removal as well, and a run
+whose ``rst_n`` lacks either delay stops there. Inputs refer to the register that the clock
 reaches first and outputs to the one it reaches last:
 
 .. list-table::
@@ -80,6 +86,8 @@ The port delays therefore relate to the clock tree as follows:
   the first one. The whole skew of the unit is charged to every port path.
 - Setup at BC adds the WC skew, which is larger than the BC skew, so it is
   checked with a little more margin than the tree needs.
+- Recovery and removal of ``rst_n`` are checked like the setup and hold of
+  any other input.
 
 The tool keeps one reference pin per port and clock edge for both bounds. A
 second delay with another reference pin, even with ``-add_delay``, replaces
@@ -463,8 +471,10 @@ Work folders are ``build/pnr/<unit>``, with ``pnr.log`` and ``result.txt``.
 A run that stops or reaches its time limit is ``FAILED``, and so is a run
 with a missing report or a figure that does not parse, a run whose port
 delays were not tied to the clock tree, and a run whose DRC count differs
-between the route metrics and the DRC report. A name in ``LRC_PNR_ONLY``
-that is not a unit stops ``make pnr``.
+between the route metrics and the DRC report. A design with a ``rst_n`` port
+and no recovery or removal path has no figure and fails. A block without a
+reset input reports ``reset_port none`` and passes without them. A name in
+``LRC_PNR_ONLY`` that is not a unit stops ``make pnr``.
 
 A two-level unit is followed in the table by a row for each block, read from
 ``build/pnr/<unit>/blocks/<block>``. A block that was started and not

@@ -35,10 +35,17 @@ Flow
   worst register-to-register paths that end in each top-level submodule
   (lines starting ``lrc_module``).
 - The clock is ideal and there is no wire load, so the figures leave out wire
-  delay and clock skew. Recovery and removal checks are off, because the reset
-  nets are not buffered before placement. Only data pins are timed. For the
-  same reason, paths from the reset synchronizer to data pins of the full
-  design are left to layout, as those from ``rst_n`` are in a unit's own run.
+  delay and clock skew.
+- A unit's ``rst_n`` port drives its reset pins as an ideal net, so the
+  recovery check of a unit run weighs the reset's input budget and any gate
+  on the way, but not the reset tree. Removal is a check at the fast corner
+  and is left to layout.
+- In the full design the release of ``lrc_rst_sync`` runs from one gate to
+  every reset pin of the design over an unbuffered net, and STA can only
+  extrapolate that gate's delay. The full design therefore cuts the release
+  at the unit ``rst_n`` pins. The glue is timed alone, with the units as
+  black boxes, as far as those pins against its share of the cycle
+  (``glue_timing.log``), and every unit from its own ``rst_n`` port.
 
 .. list-table:: Constraints
    :header-rows: 1
@@ -48,14 +55,17 @@ Flow
    * - Clock
      - ``core_clock`` on ``clk``, 1876 ps
    * - Input delay
-     - 938 ps maximum, 20 ps minimum, on every input except ``rst_n``, unless
-       the port has a budget of its own below
+     - 938 ps maximum, 20 ps minimum, on every input, unless the port has a
+       budget of its own below
    * - Output delay
      - 938 ps maximum, 20 ps minimum, on every output, unless the port has a
        budget of its own below
+   * - Reset release
+     - 938 ps maximum, 20 ps minimum, as an output delay of the glue at each
+       unit's ``rst_n`` pin and as the input delay of ``rst_n`` in each unit
    * - False path
-     - from ``rst_n``, which is asynchronous and synchronized by
-       ``lrc_rst_sync``
+     - from ``rst_n`` of ``lrc_top`` alone, which is asynchronous and
+       synchronized by ``lrc_rst_sync``
 
 The same SDC is applied to each unit alone, and layout will read it unit by
 unit. Half a cycle on each side leaves no time for a path that runs from a
@@ -83,6 +93,11 @@ only``.
      - Driver, output delay
      - Receiver, input delay
      - Reason
+   * - ``rst_n`` (release of ``lrc_rst_sync``)
+     - glue of ``lrc_top``, 938
+     - every unit, 938
+     - one net from the synchronizer to every unit, which layout buffers
+       across the die on the glue's side and to every reset pin on the unit's
    * - ``settings``
      - ``lrc_regs``, 1250
      - every other unit, 626
@@ -237,9 +252,12 @@ Running
 Work folders are ``build/syn/<design>``, with ``synth.log``, ``timing.log``
 and ``result.txt`` in each. A run that fails or reaches its time limit is
 reported as ``FAILED``, and so is the full design when a unit is missing or
-a unit netlist does not match the glue. ``make synth`` fails when any run
-failed, when a unit misses the target on a register-to-register path, or when
-the full design misses it.
+a unit netlist does not match the glue. A unit without a recovery check from
+``rst_n`` is ``FAILED`` too. After the table ``make synth`` prints the glue's
+slack from ``lrc_rst_sync`` to the unit ``rst_n`` pins. It fails when any run
+failed, when a unit misses the target on a register-to-register path, when
+the full design misses it, or when the glue's release misses or gives no
+figure.
 
 Each unit is synthesized from the files that its own hierarchy uses, which
 slang lists (``--depfile-trim``) before the run, so the flow reuses a unit's

@@ -165,18 +165,23 @@ negative() {
 
 # TABLE
 columns=(cells area utilization setup_wns setup_tns hold_ws internal_setup_ws internal_hold_ws
-  unrouted_nets drc minutes peak_gb)
-format='%-20s %7s %9s %6s %8s %10s %8s %8s %8s %8s %5s %7s %6s  %s\n'
+  recovery_ws removal_ws unrouted_nets drc minutes peak_gb)
+format='%-20s %7s %9s %6s %8s %10s %8s %8s %8s %8s %8s %8s %5s %7s %6s  %s\n'
 # shellcheck disable=SC2059
 printf "\n$format" design cells "area um2" "util %" "WNS ps" "TNS ps" "hold ps" "reg WNS" \
-  "reg hold" unrouted DRC minutes GB result
+  "reg hold" recovery removal unrouted DRC minutes GB result
 # One line of the table, failing unless the run is clean
 row() {
   local design=$1 dir=$2 label=$3 found="" missing="" status name value values=() reasons=()
   [ ! -f "$dir/result.txt" ] || found=$(figures "$design" "$dir" 2>/dev/null || true)
   for name in "${columns[@]}" setup_ws drc_listed port_delays_moved; do
     value=$(field "$name" "$found")
-    [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || missing="$missing $name"
+    # a design without a reset input has no recovery or removal check
+    if [[ $name =~ ^(recovery|removal)_ws$ ]] && [ "$(field reset_port "$found")" = none ]; then
+      value=""
+    elif ! [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+      missing="$missing $name"
+    fi
     local "$name=$value"
   done
   for name in "${columns[@]}"; do
@@ -203,6 +208,8 @@ row() {
     if negative "$hold_ws"; then
       negative "$internal_hold_ws" && reasons+=("hold at BC") || reasons+=("hold at BC, ports only")
     fi
+    ! negative "${recovery_ws:-0}" || reasons+=("recovery at WC")
+    ! negative "${removal_ws:-0}" || reasons+=("removal at BC")
   fi
   local verdict=met
   [ ${#reasons[@]} -eq 0 ] || verdict="FAILED ($(printf '%s; ' "${reasons[@]}" | sed 's/; $//'))"
@@ -227,4 +234,4 @@ if [ $failed -gt 0 ]; then
   echo "pnr: FAILED ($failed of ${#units[@]} units not laid out clean at 1.876 ns)"
   exit 1
 fi
-echo "pnr: every unit routed clean, setup met at WC and hold at BC"
+echo "pnr: every unit routed clean, setup and recovery met at WC, hold and removal at BC"

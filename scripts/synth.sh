@@ -68,6 +68,18 @@ timing() {
     >>"$work/$design/result.txt"
 }
 
+# The glue alone, with the units as black boxes, is timed up to their rst_n pins
+glue_timing() {
+  local libs log="$work/lrc_top/glue_timing.log"
+  libs=$(orfs lrc_top -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+  LRC_LIBS="$libs" LRC_UNIT=lrc_top LRC_NETLISTS="$(netlist lrc_top)" \
+    LRC_SDC="$root/syn/constraint.sdc" \
+    timeout -k 60 "$limit" sta -no_init -no_splash -exit "$root/syn/timing.tcl" \
+    >"$log" 2>&1 || true
+  sed -n 's/^lrc_timing \(reset_release\(_path\)\{0,1\}\) /\1 /p' "$log" \
+    >>"$work/lrc_top/result.txt"
+}
+
 # Synthesis of a unit, or of the top-level glue with the units as black boxes
 synthesize() {
   local design=$1
@@ -105,6 +117,8 @@ synthesize() {
   fi
   if [ "$design" != lrc_top ]; then
     timing "$design" "$(netlist "$design")"
+  else
+    glue_timing
   fi
 }
 
@@ -114,7 +128,7 @@ field() {
 }
 
 # UNITS AND GLUE
-export -f orfs netlist timing synthesize
+export -f orfs netlist timing glue_timing synthesize
 export root work limit all_sources
 export -f sources_of
 export LRC_UNITS="${units[*]}"
@@ -185,6 +199,9 @@ for design in "${units[@]}" lrc_top; do
   elif [ -z "$cells" ] || [ -z "$area" ] || [ -z "$wns" ] || [ -z "$tns" ] || [ -z "$ends" ]; then
     verdict="FAILED (no timing, see $design/timing.log)"
     failed=$((failed + 1))
+  elif [ "$design" != lrc_top ] && [ -z "$(field recovery_wns "$design")" ]; then
+    verdict="FAILED (no recovery check from rst_n, see $design/timing.log)"
+    failed=$((failed + 1))
   elif ! negative "$wns"; then
     verdict=met
   elif [ "$design" != lrc_top ] && [ -n "$internal" ] && ! negative "$internal"; then
@@ -199,6 +216,22 @@ for design in "${units[@]}" lrc_top; do
   printf '%-16s %8s %10s %9s %11s %9s %9s %8s  %s\n' "$name" "${cells:--}" "${area:--}" \
     "${wns:--}" "${tns:--}" "${ends:--}" "${internal:--}" "${minutes:--}" "$verdict"
 done
+
+# RESET RELEASE
+# The glue's share of the release, from lrc_rst_sync to the unit rst_n pins
+release=$(field reset_release lrc_top)
+if [ "$(field status lrc_top)" = synthesized ]; then
+  if ! [[ $release =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+    printf '\nlrc_top reset release: FAILED (no figure, see lrc_top/glue_timing.log)\n'
+    failed=$((failed + 1))
+  else
+    printf '\nlrc_top reset release to the unit rst_n pins: %s ps (%s)\n' "$release" \
+      "$(field reset_release_path lrc_top)"
+    if negative "$release"; then
+      missed=$((missed + 1))
+    fi
+  fi
+fi
 
 # WORST PATHS
 for design in "${units[@]}" lrc_top; do

@@ -13,11 +13,6 @@ set_input_delay -min $io_min -clock core_clock $data_inputs
 set_output_delay -max $io_max -clock core_clock [all_outputs]
 set_output_delay -min $io_min -clock core_clock [all_outputs]
 
-# The block's reset input is asynchronous and synchronized inside (lrc_rst_sync).
-# A unit's rst_n comes from that synchronizer, and its recovery paths are timed
-# once the reset tree has been buffered in layout.
-set_false_path -from [get_ports rst_n]
-
 # UNIT PORT BUDGETS
 # The units are laid out one by one from this file, so a net between two
 # units can get its own split of the cycle. The driver's output delay and the
@@ -58,6 +53,33 @@ proc lrc_output_budget {names max min} {
 }
 
 set design [current_design]
+
+# RESET RELEASE
+# The release of lrc_rst_sync reaches the rst_n port of every unit on one
+# net, and the cycle is split on it as on a net between two units. The unit's
+# input delay (reset_max) and the glue's output delay at a unit's rst_n pin
+# (reset_rest) add up to one cycle.
+set reset_max $io_max
+set reset_rest [expr $clk_period - $reset_max]
+if {$design eq "lrc_top"} {
+  # The raw reset is asynchronous and goes only into lrc_rst_sync
+  set_false_path -from [get_ports rst_n]
+  # With the units as black boxes the glue is timed up to their rst_n pins.
+  # Linked to the unit netlists, the pins are hierarchical and the release
+  # runs on to the reset pins inside.
+  foreach cell [get_cells -quiet u_*] {
+    if {![get_property $cell is_hierarchical]} {
+      set pin [get_pins -quiet [get_full_name $cell]/rst_n]
+      if {[llength $pin] > 0} {
+        set_output_delay -max $reset_rest -clock core_clock $pin
+        set_output_delay -min $io_min -clock core_clock $pin
+      }
+    }
+  }
+} elseif {[llength [get_ports -quiet rst_n]] > 0} {
+  set_input_delay -max $reset_max -clock core_clock [get_ports rst_n]
+  set_input_delay -min $io_min -clock core_clock [get_ports rst_n]
+}
 
 # Settings leave lrc_regs from registers and change only by software. One
 # register there holds the constant low bits of every window limit and drives

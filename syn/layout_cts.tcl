@@ -43,6 +43,7 @@ proc lrc_port_delays_on_clock_tree { } {
   }
 
   set count 0
+  set reset_count 0
   set sdc [open $::env(RESULTS_DIR)/3_place.sdc]
   foreach line [split [read $sdc] "\n"] {
     if { ![regexp {^set_(input|output)_delay ([-0-9.]+) (.*)$} $line -> direction value rest] } {
@@ -60,11 +61,18 @@ proc lrc_port_delays_on_clock_tree { } {
       set delay [expr { $bound eq "max" ? $value + $skew : $value }]
       eval "set_${direction}_delay $delay $flag -reference_pin \$reference $rest"
       incr count
+      if { [string match "*get_ports {rst_n}*" $rest] } {
+        incr reset_count
+      }
     }
   }
   close $sdc
   if { $count == 0 } {
     error "layout: no port delay found in 3_place.sdc"
+  }
+  # The reset release is timed for recovery and removal from these delays
+  if { [llength [get_ports -quiet rst_n]] > 0 && $reset_count != 2 } {
+    error "layout: rst_n has $reset_count port delays in 3_place.sdc, expected a minimum and a maximum"
   }
 
   set report [open $::env(REPORTS_DIR)/lrc_port_delays.rpt w]
@@ -74,6 +82,7 @@ proc lrc_port_delays_on_clock_tree { } {
   puts $report [format "clock_arrival_max %.1f" $latest]
   puts $report "clock_skew_wc $skew"
   puts $report "port_delays_moved $count"
+  puts $report "reset_delays_moved $reset_count"
   puts $report $latency
   close $report
   puts "layout: $count port delays on the clock tree, skew $skew ps at WC"
@@ -82,4 +91,7 @@ proc lrc_port_delays_on_clock_tree { } {
 proc lrc_before_repair { } {
   lrc_port_delays_on_clock_tree
 }
+
+# Repair sees the reset release through the recovery and removal checks
+set sta_recovery_removal_checks_enabled 1
 source [file join [file dirname [info script]] layout_repair.tcl]

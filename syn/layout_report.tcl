@@ -28,6 +28,27 @@ foreach {name bound scene} {internal_setup_ws max WC internal_hold_ws min BC} {
   puts $report_file [format "$name %.1f" [get_property [lindex $paths 0] slack]]
 }
 
+# RESET RELEASE
+# Recovery at WC and removal at BC on the asynchronous pins of the registers.
+# A design with a reset input and no such path reports none, which fails.
+set sta_recovery_removal_checks_enabled 1
+if { [llength [get_ports -quiet rst_n]] == 0 } {
+  puts $report_file "reset_port none"
+} else {
+  foreach {name bound scene} {recovery_ws max WC removal_ws min BC} {
+    set paths [find_timing_paths -to [all_registers -async_pins] -path_delay $bound \
+      -scenes $scene -group_path_count 1 -sort_by_slack]
+    if { [llength $paths] == 0 } {
+      puts $report_file "$name none"
+      continue
+    }
+    set path [lindex $paths 0]
+    puts $report_file [format "$name %.1f" [get_property $path slack]]
+    puts $report_file "${name}_from [get_full_name [get_property $path startpoint]]"
+    puts $report_file "${name}_to [get_full_name [get_property $path endpoint]]"
+  }
+}
+
 # CELLS AND AREA
 set block [ord::get_db_block]
 set cells 0
@@ -76,5 +97,14 @@ foreach scene {BC WC} {
   report_checks -from $ports_in -path_delay min -scenes $scene -format full_clock_expanded \
     >> $paths_file
   report_checks -to $ports_out -path_delay min -scenes $scene -format full_clock_expanded \
+    >> $paths_file
+}
+
+# Worst recovery path at WC and removal path at BC
+if { [llength [get_ports -quiet rst_n]] > 0 } {
+  set async_pins [all_registers -async_pins]
+  report_checks -to $async_pins -path_delay max -scenes WC -format full_clock_expanded \
+    >> $paths_file
+  report_checks -to $async_pins -path_delay min -scenes BC -format full_clock_expanded \
     >> $paths_file
 }

@@ -7,20 +7,53 @@ foreach netlist $::env(LRC_NETLISTS) {
 link_design $::env(LRC_UNIT)
 read_sdc $::env(LRC_SDC)
 
-# Reset nets are not buffered before placement, so only data pins are timed.
-set sta_recovery_removal_checks_enabled 0
+# RESET RELEASE
+# A unit's rst_n port drives its reset pins as an ideal net before placement,
+# so recovery is checked against the port budget and any gates on the way,
+# without the tree that layout builds.
+set sta_recovery_removal_checks_enabled 1
 
-# The synchronized reset of the full design also reaches data pins through
-# logic, over the same unbuffered net. Its paths are left to layout, as those
-# of rst_n are in a unit's own run.
-set reset_sync [get_cells -quiet u_rst_sync*]
-if {[llength $reset_sync] > 0} {
-  set_false_path -from $reset_sync
+# Linked to the unit netlists, the release of lrc_rst_sync runs on one
+# unbuffered net to every reset pin of the design, and its delay there is an
+# extrapolation of one gate. Paths are therefore cut at the unit rst_n pins.
+# The glue alone is timed up to those pins and every unit from its own port.
+set unit_resets {}
+set glue_resets {}
+if {$::env(LRC_UNIT) eq "lrc_top"} {
+  foreach cell [get_cells -quiet u_*] {
+    set pins [get_pins -quiet [get_full_name $cell]/rst_n]
+    if {[get_property $cell is_hierarchical]} {
+      set unit_resets [concat $unit_resets $pins]
+    } else {
+      set glue_resets [concat $glue_resets $pins]
+    }
+  }
+}
+if {[llength $unit_resets] > 0} {
+  set_false_path -through $unit_resets
 }
 
 # SUMMARY
 puts "lrc_timing tns [format %.1f [total_negative_slack -max]]"
 puts "lrc_timing endpoints_failing [sta::endpoint_violation_count max]"
+
+# Worst recovery at a unit's reset pins, and with the units as black boxes
+# the glue's release at their rst_n pins
+set async_paths [find_timing_paths -to [all_registers -async_pins] -path_delay max \
+  -group_path_count 1 -sort_by_slack]
+if {[llength $async_paths] > 0} {
+  puts "lrc_timing recovery_wns [format %.1f [get_property [lindex $async_paths 0] slack]]"
+}
+if {[llength $glue_resets] > 0} {
+  set release_paths [find_timing_paths -to $glue_resets -path_delay max \
+    -group_path_count 1 -sort_by_slack]
+  if {[llength $release_paths] > 0} {
+    set path [lindex $release_paths 0]
+    puts "lrc_timing reset_release [format %.1f [get_property $path slack]]"
+    puts "lrc_timing reset_release_path [get_full_name [get_property $path startpoint]]\
+      [get_full_name [get_property $path endpoint]]"
+  }
+}
 
 # WORST PATHS
 # Paths are found after the summary because a new search frees the old ones.
