@@ -486,17 +486,24 @@ block runs.
 Results
 -------
 
-The table is the one that ``make pnr`` prints. Every run in it is on the RTL
-of this version, with the port delays tied to the clock tree as described
-above. Slack is in picoseconds at 1.876 ns. WNS and TNS are setup at WC, hold
-is the worst hold slack at BC, and the two register columns are the same
-checks for register-to-register paths alone. Run time is the sum of the flow
-steps on a shared machine with four cores per run (six for ``lrc_regs``). Each row was printed by
-the unit's own ``LRC_PNR_ONLY=<unit> make pnr``, and ``make pnr`` prints a unit
-from the work folder of its last run, so a fresh work tree prints the other
-units as ``FAILED (not run)``. Units that were not laid out are left out here.
-The block rows of ``lrc_dl_rx`` come from its last run, whose unit level
-failed (KI-84).
+The table is the one that ``make pnr`` prints. Slack is in picoseconds at
+1.876 ns. WNS and TNS are setup at WC, hold is the worst hold slack at BC,
+and the two register columns are the same checks for register-to-register
+paths alone. Recovery is the worst recovery slack at WC and removal the worst
+removal slack at BC, at the reset and set pins of the registers, and both
+also count in the WNS and hold columns. Run time is the sum of the flow steps
+on a shared machine with four cores per run (six for the ``lrc_regs`` row).
+Each row was printed by the unit's own ``LRC_PNR_ONLY=<unit> make pnr``, and
+``make pnr`` prints a unit from the work folder of its last run, so a fresh
+work tree prints the other units as ``FAILED (not run)``. Units that were not
+laid out are left out here.
+
+Rows without a recovery or removal figure come from runs on earlier
+constraints, in which ``rst_n`` was a false path and had no port delay, so
+the release of the reset was not timed and repair did not buffer for it.
+``make pnr`` prints such a run as ``FAILED (no figure for recovery_ws
+removal_ws)``, shortened here. The block rows of ``lrc_dl_rx`` come from its last run, whose
+unit level failed (KI-84).
 
 .. list-table::
    :header-rows: 1
@@ -510,11 +517,29 @@ failed (KI-84).
      - Hold
      - Reg. WNS
      - Reg. hold
+     - Recovery
+     - Removal
      - Unrouted
      - DRC
      - Time (min)
      - Memory (GB)
      - Result
+   * - ``lrc_cfg``
+     - 6,318
+     - 661.7
+     - 14.3
+     - 0.0
+     - 0.0
+     - 16.6
+     - 892.4
+     - 26.8
+     - 558.2
+     - 16.6
+     - 0
+     - 0
+     - 18
+     - 4.0
+     - met
    * - ``lrc_regs``
      - 21,229
      - 2,651.0
@@ -524,25 +549,13 @@ failed (KI-84).
      - 9.3
      - 358.9
      - 22.6
+     - -
+     - -
      - 0
      - 0
      - 53
      - 11.4
-     - met
-   * - ``lrc_cfg``
-     - 6,300
-     - 660.7
-     - 14.3
-     - 0.0
-     - 0.0
-     - 16.8
-     - 815.1
-     - 29.8
-     - 0
-     - 0
-     - 43
-     - 3.8
-     - met
+     - FAILED (no figure)
    * - ``lrc_err``
      - 10,858
      - 1,400.7
@@ -552,11 +565,13 @@ failed (KI-84).
      - 16.7
      - 581.2
      - 37.1
+     - -
+     - -
      - 0
      - 0
      - 41
      - 6.3
-     - met
+     - FAILED (no figure)
    * - ``lrc_order``
      - 8,451
      - 1,077.7
@@ -566,11 +581,13 @@ failed (KI-84).
      - 28.3
      - 104.5
      - 46.8
+     - -
+     - -
      - 0
      - 0
      - 67
      - 6.2
-     - met
+     - FAILED (no figure)
    * - ``lrc_crc32_lane`` (block of ``lrc_dl_rx``)
      - 14,296
      - 2,052.1
@@ -580,11 +597,13 @@ failed (KI-84).
      - 31.9
      - 597.4
      - 49.6
+     - -
+     - -
      - 0
      - 0
      - 23
      - 5.7
-     - met
+     - FAILED (no figure)
    * - ``lrc_dl_rx_frame`` (block of ``lrc_dl_rx``)
      - 13,863
      - 1,854.1
@@ -594,13 +613,16 @@ failed (KI-84).
      - 14.2
      - 572.5
      - 20.3
+     - -
+     - -
      - 0
      - 0
      - 28
      - 5.2
-     - met
+     - FAILED (no figure)
+
 "Ports only" means that every failing path starts or ends at a unit port
-and that the register-to-register paths meet both checks, as in the
+and that the register-to-register paths meet setup and hold, as in the
 synthesis notes. ``make pnr`` fails while any unit is not laid out clean.
 
 ``lrc_regs`` routes with no DRC violation and meets both checks. Its worst
@@ -617,21 +639,21 @@ before it except run time and memory (53 minutes and 11.4 GB, against
 WC on the worst input hold paths, and the output reference
 (``settings[2008]``) after 145.7 ps at BC and 236.2 ps at WC.
 
-``lrc_cfg`` routes with no DRC violation and meets both checks. Its worst
-setup path at WC has 170.6 ps to spare and its worst hold path at BC, from
-the ``err_interrupt`` input to the ``interrupt_seen`` register, 16.8 ps.
-Timing repair found no violation after the clock tree or after global
-routing, so no buffer was added. The reference registers were picked at both
-points (``io_limit_upper[7]`` for inputs and ``msi_request[7]`` for outputs,
-with a WC skew of 34.6 ps and then 27.9 ps). In the final database, read with
-``report_clock_latency``, the input reference is the first register at BC
-(61.8 ps). The output reference (71.5 ps at BC) is 8.3 ps earlier than the
-last register at BC (``cfg_settings[1938]``, 79.8 ps), which the worst output
-hold path at BC (65.3 ps to spare) covers. At WC the input reference is
-0.3 ps later than the first register and the output reference 14.0 ps
-earlier than the last. The run took 43 minutes, against 12 for the earlier
-one, because detailed routing shared the machine with simulations and
-synthesis.
+``lrc_cfg`` routes with no DRC violation and meets all four checks. Its
+worst setup path at WC, from the ``root_control`` register to the
+``err_control`` output, has 163.0 ps to spare. The worst hold slack at BC is
+the removal check at ``msi_request[84]`` (16.6 ps), and the worst hold path
+of data, from the ``err_interrupt`` input to ``interrupt_seen``, has 21.3 ps.
+The reset tree is the input buffer of ``rst_n`` and the buffers that
+placement put on its 750 loads. At WC it reaches the last reset pin
+(``cfg_settings[1839]``) 373.5 ps after the port, which leaves 558.2 ps for
+recovery. Timing repair found no violation after the clock tree or after
+global routing, so no buffer was added for hold, recovery or removal. After
+global routing the reference registers were ``msi_request[63]`` for inputs
+(123.8 ps at WC and 59.5 ps at BC in the final report) and
+``cfg_settings[1910]`` for outputs, with a WC skew of 26.2 ps. The run took
+18 minutes and 4.0 GB. The run before it, with ``rst_n`` false-pathed, had
+6,300 cells, 170.6 ps of setup slack and 16.8 ps of hold slack.
 
 ``lrc_err`` also routes with no DRC violation and meets both checks. Its
 worst setup path at WC, from the ``quarantine_count`` input to the storm
@@ -729,8 +751,11 @@ Runs
 
 All runs below used the RTL of this version unless said otherwise.
 
+- ``lrc_cfg`` with the reset release timed (``LRC_PNR_ONLY=lrc_cfg make
+  pnr``): finished, in the table.
 - ``lrc_cfg``, port delays tied to the clock tree after the clock tree step
-  and after global routing: finished, in the table.
+  and after global routing, with ``rst_n`` false-pathed: finished (6,300
+  cells, 43 minutes, 3.8 GB).
 - ``lrc_cfg``, port delays tied to the clock tree after the clock tree step
   only: finished (6,300 cells, hold 16.9 ps at BC, setup met at WC, no DRC,
   12 minutes). It wrote the port delay report under an earlier name, so
