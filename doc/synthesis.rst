@@ -39,7 +39,9 @@ Flow
 - A unit's ``rst_n`` port drives its reset pins as an ideal net, so the
   recovery check of a unit run weighs the reset's input budget and any gate
   on the way, but not the reset tree. Removal is a check at the fast corner
-  and is left to layout.
+  and is left to layout. On the netlist of the synthesis step of the
+  ``lrc_cfg`` layout, where ``rst_n`` drives 750 reset pins and no gate,
+  recovery has 950.5 ps to spare.
 - In the full design the release of ``lrc_rst_sync`` runs from one gate to
   every reset pin of the design over an unbuffered net, and STA can only
   extrapolate that gate's delay. The full design therefore cuts the release
@@ -288,7 +290,10 @@ The tag tracker, whose ring read port changed after it, and ``lrc_axi_out``
 and ``lrc_err``, whose port budgets moved, were then brought up to date by
 ``make synth`` with ``LRC_SYNTH_ONLY`` in the same build folder, and the
 full design was timed again there. The sources of the other units did not
-change in between, so every netlist belongs to the final sources.
+change in between, so every netlist belongs to the final sources. These
+runs were made while ``rst_n`` was a false path without a port delay, so they
+contain no path from ``rst_n``, no recovery check and no release figure of
+the glue.
 
 .. list-table::
    :header-rows: 1
@@ -904,6 +909,14 @@ Cells by module, each without its submodules (417,854 in all):
    * - ``lrc_tag_tracker`` itself
      - 447
 
+``lrc_tag_table`` takes ``rst_n`` into ``cpl_release_ready`` and so into
+the release take (``rel_take``) of its release decision, where
+``cpl_release_valid`` also enters. Under the reset's input delay of 938 ps a
+path from ``rst_n`` through the take has about 560 ps less than the same
+path from ``cpl_release_valid`` (375 ps), and the release paths already miss
+by 17.4 ps. The tracker has not been synthesized under the reset budget, so
+its figure is not known.
+
 The registered reads of the walk and the planner cost about 15,600 cells,
 most of them in the 64-to-1 selects of each candidate slot, the finish slots
 decided ahead of the release about 3,000, and the second copy of the ticket
@@ -912,5 +925,6 @@ fields 20,390.
 Not run
 -------
 
-- Placement, routing, the fast corner and hold in ``make synth``. The layout
-  notes give them for the units that were laid out (``make pnr``).
+- Placement, routing, the fast corner, hold and removal in ``make synth``.
+  The layout notes give them for the units that were laid out
+  (``make pnr``).
