@@ -151,7 +151,7 @@ else
     netlists="$netlists $(netlist "$unit")"
   done
   # A run that leaves out the glue keeps its result file, so drop its old timing
-  sed -i '/^\(wns\|tns\|endpoints_failing\|internal_wns\|path\|internal\) /d' \
+  sed -i '/^\(wns\|tns\|endpoints_failing\|internal_wns\|recovery_wns\|path\|internal\) /d' \
     "$work/lrc_top/result.txt"
   timing lrc_top "$netlists"
 
