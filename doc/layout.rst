@@ -557,21 +557,21 @@ unit level failed (KI-84).
      - 11.4
      - FAILED (no figure)
    * - ``lrc_err``
-     - 10,858
-     - 1,400.7
-     - 14.8
+     - 11,147
+     - 1,414.5
+     - 15.0
      - 0.0
      - 0.0
-     - 16.7
-     - 581.2
-     - 37.1
-     - -
-     - -
+     - 11.4
+     - 597.7
+     - 35.8
+     - 479.1
+     - 29.9
      - 0
      - 0
-     - 41
+     - 21
      - 6.3
-     - FAILED (no figure)
+     - met
    * - ``lrc_order``
      - 8,451
      - 1,077.7
@@ -655,21 +655,21 @@ global routing the reference registers were ``msi_request[63]`` for inputs
 18 minutes and 4.0 GB. The run before it, with ``rst_n`` false-pathed, had
 6,300 cells, 170.6 ps of setup slack and 16.8 ps of hold slack.
 
-``lrc_err`` also routes with no DRC violation and meets both checks. Its
-worst setup path at WC, from the ``quarantine_count`` input to the storm
-timer, has 92.7 ps to spare, and its worst hold path at BC, from the
-``report`` input to its register, 16.7 ps. Hold repair after the clock tree
-added 2,342 buffers for 1,247 endpoints, nearly all on input paths into
-registers that the clock reaches later than the input reference register
-(a WC skew of 63.9 ps after the clock tree and 40.5 ps after global
-routing). After global routing no hold violation was left. In the final
-report the input reference (``report_q[633]``) is still the first register
-at both corners (95.4 ps at BC, 161.4 ps at WC). The output reference
-(``report_q[140]``, 113.3 ps at BC) is 10.7 ps earlier than the last
-register at BC (``report_q[1212]``, 124.1 ps), which the worst output hold
-path (55.8 ps to spare) covers. The run in the table was made on the sources
-of this version and repeated every figure of the run before it except the
-run time (41 minutes, against 65).
+``lrc_err`` also routes with no DRC violation and meets all four checks.
+Its worst setup path at WC, from the ``quarantine_count`` input to the
+state register, has 85.2 ps to spare, and its worst hold path at BC, from
+the ``report`` input to its register, 11.4 ps. Hold repair after the clock
+tree added 2,457 buffers for 1,212 endpoints, nearly all on input paths
+into registers that the clock reaches later than the input reference
+register (a WC skew of 55.9 ps after the clock tree and 36.9 ps after global
+routing), and 4 more after global routing. One of them sits at the
+``rst_n`` input, ahead of the reset tree of 1,614 pins. At WC the release
+reaches the last reset pin (``storm_window[14]``) 450.5 ps after the port,
+with 479.1 ps left for recovery, and removal at BC has 29.9 ps at
+``report_q[946]``. The input reference (``report_q[904]``) sees the clock
+after 96.0 ps at BC and 174.5 ps at WC in the final report. The run took
+21 minutes and 6.3 GB. The run before it, with ``rst_n`` false-pathed, had
+10,858 cells, 92.7 ps of setup slack and 16.7 ps of hold slack.
 
 ``lrc_order`` routes with no DRC violation and meets both checks. Its worst
 setup path at WC, from the ``arrival`` input to ``arrival_q``, has 15.7 ps to
@@ -754,17 +754,19 @@ All runs below used the RTL of this version unless said otherwise.
 - ``lrc_cfg`` with the reset release timed (``LRC_PNR_ONLY=lrc_cfg make
   pnr``): finished, in the table.
 - ``lrc_cfg``, port delays tied to the clock tree after the clock tree step
-  and after global routing, with ``rst_n`` false-pathed: finished (6,300
-  cells, 43 minutes, 3.8 GB).
+  and after global routing, with ``rst_n`` false-pathed, on earlier sources:
+  finished (6,300 cells, 43 minutes, 3.8 GB).
 - ``lrc_cfg``, port delays tied to the clock tree after the clock tree step
   only: finished (6,300 cells, hold 16.9 ps at BC, setup met at WC, no DRC,
   12 minutes). It wrote the port delay report under an earlier name, so
-  ``make pnr`` cannot print it, and the run above replaces it.
+  ``make pnr`` cannot print it, and the runs above replace it.
+- ``lrc_err`` with the reset release timed (``LRC_PNR_ONLY=lrc_err make
+  pnr``): finished, in the table.
 - ``lrc_err``, port delays tied to the clock tree after the clock tree step
-  and after global routing, twice, the second time on the sources of this
-  version (``LRC_PNR_ONLY="lrc_err lrc_regs" make pnr``, stopped once
-  ``lrc_err`` had finished so that ``lrc_regs`` could run on more cores).
-  Both finished with the same figures, and the second is in the table.
+  and after global routing, with ``rst_n`` false-pathed, twice on earlier
+  sources (the second ``LRC_PNR_ONLY="lrc_err lrc_regs" make pnr``, stopped
+  once ``lrc_err`` had finished so that ``lrc_regs`` could run on more
+  cores). Both finished with the same figures.
 - ``lrc_regs``, the same way, twice, the second time on the sources of this
   version with six cores (``LRC_PNR_CORES=6 LRC_PNR_ONLY=lrc_regs make pnr``):
   both finished, and the second is in the table. Hold repair added
