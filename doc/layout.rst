@@ -9,9 +9,9 @@ calls (``syn/layout_cts.tcl``, ``syn/layout_repair.tcl`` and
 ``syn/layout_report.tcl``). None of them changes what synthesis does.
 
 A unit is laid out clean when every net is routed, the router reports no DRC
-violation, the worst setup slack at the slow corner (WC) and the worst hold
-slack at the fast corner (BC) are not negative, all at the core clock of
-1.876 ns. The clock is never relaxed to make a unit pass.
+violation, the worst setup and recovery slack at the slow corner (WC) and the
+worst hold and removal slack at the fast corner (BC) are not negative, all at
+the core clock of 1.876 ns. The clock is never relaxed to make a unit pass.
 
 Flow
 ----
@@ -24,10 +24,12 @@ Flow
   because detailed routing adds a little delay after the last repair.
 - ``syn/layout_report.tcl`` runs at the end of the final report and writes
   the figures of the table below to ``6_lrc_layout.rpt``: setup slack at WC,
-  hold slack at BC, cells and area without tap and filler cells, utilization
-  of the core, and the number of signal nets with two or more pins and no
-  wire. It also writes the worst input and output hold path at both corners,
-  with the clock paths expanded, to ``6_lrc_port_paths.rpt``.
+  hold slack at BC, recovery slack at WC and removal slack at BC on the
+  asynchronous pins of the registers, cells and area without tap and filler
+  cells, utilization of the core, and the number of signal nets with two or
+  more pins and no wire. It also writes the worst input and output hold path
+  at both corners and the worst recovery and removal path, with the clock
+  paths expanded, to ``6_lrc_port_paths.rpt``.
 - The router's DRC count comes from the route metrics and is checked against
   the last DRC report. Run time is the sum of the flow steps and memory the
   peak of any step, both from the flow's own elapsed-time report
@@ -37,7 +39,9 @@ Port delays
 -----------
 
 The SDC gives every port half a cycle (938 ps maximum) and a minimum delay of
-20 ps, against an ideal clock. Once the clock tree is built, the registers of
+20 ps, against an ideal clock. ``rst_n`` is one of them. It carries the
+release of ``lrc_rst_sync``, which is timed for recovery at WC and removal at
+BC at every register with an asynchronous reset or set. Once the clock tree is built, the registers of
 a unit see the clock 100 ps or more late at WC, and a 20 ps minimum input
 delay against the ideal clock would ask for hold buffers on every input path.
 In the full design the registers on the other side of a port hang on the same
@@ -48,7 +52,9 @@ it checks, so WC paths see the WC tree and BC paths the BC tree.
 
 ``syn/layout_cts.tcl`` sets these delays just before each timing repair on
 the built tree, after the clock tree step and again after global routing,
-and the later steps keep them. Inputs refer to the register that the clock
+and the later steps keep them. ``rst_n`` is tied like every other input, so
+repair buffers the reset tree for recovery and removal as well, and a run
+whose ``rst_n`` lacks either delay stops there. Inputs refer to the register that the clock
 reaches first and outputs to the one it reaches last:
 
 .. list-table::
@@ -80,6 +86,8 @@ The port delays therefore relate to the clock tree as follows:
   the first one. The whole skew of the unit is charged to every port path.
 - Setup at BC adds the WC skew, which is larger than the BC skew, so it is
   checked with a little more margin than the tree needs.
+- Recovery and removal of ``rst_n`` are checked like the setup and hold of
+  any other input.
 
 The tool keeps one reference pin per port and clock edge for both bounds. A
 second delay with another reference pin, even with ``-add_delay``, replaces
@@ -463,8 +471,10 @@ Work folders are ``build/pnr/<unit>``, with ``pnr.log`` and ``result.txt``.
 A run that stops or reaches its time limit is ``FAILED``, and so is a run
 with a missing report or a figure that does not parse, a run whose port
 delays were not tied to the clock tree, and a run whose DRC count differs
-between the route metrics and the DRC report. A name in ``LRC_PNR_ONLY``
-that is not a unit stops ``make pnr``.
+between the route metrics and the DRC report. A design with a ``rst_n`` port
+and no recovery or removal path has no figure and fails. A block without a
+reset input reports ``reset_port none`` and passes without them. A name in
+``LRC_PNR_ONLY`` that is not a unit stops ``make pnr``.
 
 A two-level unit is followed in the table by a row for each block, read from
 ``build/pnr/<unit>/blocks/<block>``. A block that was started and not
@@ -476,17 +486,24 @@ block runs.
 Results
 -------
 
-The table is the one that ``make pnr`` prints. Every run in it is on the RTL
-of this version, with the port delays tied to the clock tree as described
-above. Slack is in picoseconds at 1.876 ns. WNS and TNS are setup at WC, hold
-is the worst hold slack at BC, and the two register columns are the same
-checks for register-to-register paths alone. Run time is the sum of the flow
-steps on a shared machine with four cores per run (six for ``lrc_regs``). Each row was printed by
-the unit's own ``LRC_PNR_ONLY=<unit> make pnr``, and ``make pnr`` prints a unit
-from the work folder of its last run, so a fresh work tree prints the other
-units as ``FAILED (not run)``. Units that were not laid out are left out here.
-The block rows of ``lrc_dl_rx`` come from its last run, whose unit level
-failed (KI-84).
+The table is the one that ``make pnr`` prints. Slack is in picoseconds at
+1.876 ns. WNS and TNS are setup at WC, hold is the worst hold slack at BC,
+and the two register columns are the same checks for register-to-register
+paths alone. Recovery is the worst recovery slack at WC and removal the worst
+removal slack at BC, at the reset and set pins of the registers, and both
+also count in the WNS and hold columns. Run time is the sum of the flow steps
+on a shared machine with four cores per run (six for the ``lrc_regs`` row).
+Each row was printed by the unit's own ``LRC_PNR_ONLY=<unit> make pnr``, and
+``make pnr`` prints a unit from the work folder of its last run, so a fresh
+work tree prints the other units as ``FAILED (not run)``. Units that were not
+laid out are left out here.
+
+Rows without a recovery or removal figure come from runs on earlier
+constraints, in which ``rst_n`` was a false path and had no port delay, so
+the release of the reset was not timed and repair did not buffer for it.
+``make pnr`` prints such a run as ``FAILED (no figure for recovery_ws
+removal_ws)``, shortened here. The block rows of ``lrc_dl_rx`` come from its last run, whose
+unit level failed (KI-84).
 
 .. list-table::
    :header-rows: 1
@@ -500,11 +517,29 @@ failed (KI-84).
      - Hold
      - Reg. WNS
      - Reg. hold
+     - Recovery
+     - Removal
      - Unrouted
      - DRC
      - Time (min)
      - Memory (GB)
      - Result
+   * - ``lrc_cfg``
+     - 6,318
+     - 661.7
+     - 14.3
+     - 0.0
+     - 0.0
+     - 16.6
+     - 892.4
+     - 26.8
+     - 558.2
+     - 16.6
+     - 0
+     - 0
+     - 18
+     - 4.0
+     - met
    * - ``lrc_regs``
      - 21,229
      - 2,651.0
@@ -514,37 +549,27 @@ failed (KI-84).
      - 9.3
      - 358.9
      - 22.6
+     - -
+     - -
      - 0
      - 0
      - 53
      - 11.4
-     - met
-   * - ``lrc_cfg``
-     - 6,300
-     - 660.7
-     - 14.3
-     - 0.0
-     - 0.0
-     - 16.8
-     - 815.1
-     - 29.8
-     - 0
-     - 0
-     - 43
-     - 3.8
-     - met
+     - FAILED (no figure)
    * - ``lrc_err``
-     - 10,858
-     - 1,400.7
-     - 14.8
+     - 11,147
+     - 1,414.5
+     - 15.0
      - 0.0
      - 0.0
-     - 16.7
-     - 581.2
-     - 37.1
+     - 11.4
+     - 597.7
+     - 35.8
+     - 479.1
+     - 29.9
      - 0
      - 0
-     - 41
+     - 21
      - 6.3
      - met
    * - ``lrc_order``
@@ -556,11 +581,13 @@ failed (KI-84).
      - 28.3
      - 104.5
      - 46.8
+     - -
+     - -
      - 0
      - 0
      - 67
      - 6.2
-     - met
+     - FAILED (no figure)
    * - ``lrc_crc32_lane`` (block of ``lrc_dl_rx``)
      - 14,296
      - 2,052.1
@@ -570,11 +597,13 @@ failed (KI-84).
      - 31.9
      - 597.4
      - 49.6
+     - -
+     - -
      - 0
      - 0
      - 23
      - 5.7
-     - met
+     - FAILED (no figure)
    * - ``lrc_dl_rx_frame`` (block of ``lrc_dl_rx``)
      - 13,863
      - 1,854.1
@@ -584,13 +613,16 @@ failed (KI-84).
      - 14.2
      - 572.5
      - 20.3
+     - -
+     - -
      - 0
      - 0
      - 28
      - 5.2
-     - met
+     - FAILED (no figure)
+
 "Ports only" means that every failing path starts or ends at a unit port
-and that the register-to-register paths meet both checks, as in the
+and that the register-to-register paths meet setup and hold, as in the
 synthesis notes. ``make pnr`` fails while any unit is not laid out clean.
 
 ``lrc_regs`` routes with no DRC violation and meets both checks. Its worst
@@ -607,37 +639,37 @@ before it except run time and memory (53 minutes and 11.4 GB, against
 WC on the worst input hold paths, and the output reference
 (``settings[2008]``) after 145.7 ps at BC and 236.2 ps at WC.
 
-``lrc_cfg`` routes with no DRC violation and meets both checks. Its worst
-setup path at WC has 170.6 ps to spare and its worst hold path at BC, from
-the ``err_interrupt`` input to the ``interrupt_seen`` register, 16.8 ps.
-Timing repair found no violation after the clock tree or after global
-routing, so no buffer was added. The reference registers were picked at both
-points (``io_limit_upper[7]`` for inputs and ``msi_request[7]`` for outputs,
-with a WC skew of 34.6 ps and then 27.9 ps). In the final database, read with
-``report_clock_latency``, the input reference is the first register at BC
-(61.8 ps). The output reference (71.5 ps at BC) is 8.3 ps earlier than the
-last register at BC (``cfg_settings[1938]``, 79.8 ps), which the worst output
-hold path at BC (65.3 ps to spare) covers. At WC the input reference is
-0.3 ps later than the first register and the output reference 14.0 ps
-earlier than the last. The run took 43 minutes, against 12 for the earlier
-one, because detailed routing shared the machine with simulations and
-synthesis.
+``lrc_cfg`` routes with no DRC violation and meets all four checks. Its
+worst setup path at WC, from the ``root_control`` register to the
+``err_control`` output, has 163.0 ps to spare. The worst hold slack at BC is
+the removal check at ``msi_request[84]`` (16.6 ps), and the worst hold path
+of data, from the ``err_interrupt`` input to ``interrupt_seen``, has 21.3 ps.
+The reset tree is the input buffer of ``rst_n`` and the buffers that
+placement put on its 750 loads. At WC it reaches the last reset pin
+(``cfg_settings[1839]``) 373.5 ps after the port, which leaves 558.2 ps for
+recovery. Timing repair found no violation after the clock tree or after
+global routing, so no buffer was added for hold, recovery or removal. After
+global routing the reference registers were ``msi_request[63]`` for inputs
+(123.8 ps at WC and 59.5 ps at BC in the final report) and
+``cfg_settings[1910]`` for outputs, with a WC skew of 26.2 ps. The run took
+18 minutes and 4.0 GB. The run before it, with ``rst_n`` false-pathed, had
+6,300 cells, 170.6 ps of setup slack and 16.8 ps of hold slack.
 
-``lrc_err`` also routes with no DRC violation and meets both checks. Its
-worst setup path at WC, from the ``quarantine_count`` input to the storm
-timer, has 92.7 ps to spare, and its worst hold path at BC, from the
-``report`` input to its register, 16.7 ps. Hold repair after the clock tree
-added 2,342 buffers for 1,247 endpoints, nearly all on input paths into
-registers that the clock reaches later than the input reference register
-(a WC skew of 63.9 ps after the clock tree and 40.5 ps after global
-routing). After global routing no hold violation was left. In the final
-report the input reference (``report_q[633]``) is still the first register
-at both corners (95.4 ps at BC, 161.4 ps at WC). The output reference
-(``report_q[140]``, 113.3 ps at BC) is 10.7 ps earlier than the last
-register at BC (``report_q[1212]``, 124.1 ps), which the worst output hold
-path (55.8 ps to spare) covers. The run in the table was made on the sources
-of this version and repeated every figure of the run before it except the
-run time (41 minutes, against 65).
+``lrc_err`` also routes with no DRC violation and meets all four checks.
+Its worst setup path at WC, from the ``quarantine_count`` input to the
+state register, has 85.2 ps to spare, and its worst hold path at BC, from
+the ``report`` input to its register, 11.4 ps. Hold repair after the clock
+tree added 2,457 buffers for 1,212 endpoints, nearly all on input paths
+into registers that the clock reaches later than the input reference
+register (a WC skew of 55.9 ps after the clock tree and 36.9 ps after global
+routing), and 4 more after global routing. One of them sits at the
+``rst_n`` input, ahead of the reset tree of 1,614 pins. At WC the release
+reaches the last reset pin (``storm_window[14]``) 450.5 ps after the port,
+with 479.1 ps left for recovery, and removal at BC has 29.9 ps at
+``report_q[946]``. The input reference (``report_q[904]``) sees the clock
+after 96.0 ps at BC and 174.5 ps at WC in the final report. The run took
+21 minutes and 6.3 GB. The run before it, with ``rst_n`` false-pathed, had
+10,858 cells, 92.7 ps of setup slack and 16.7 ps of hold slack.
 
 ``lrc_order`` routes with no DRC violation and meets both checks. Its worst
 setup path at WC, from the ``arrival`` input to ``arrival_q``, has 15.7 ps to
@@ -719,17 +751,22 @@ Runs
 
 All runs below used the RTL of this version unless said otherwise.
 
+- ``lrc_cfg`` with the reset release timed (``LRC_PNR_ONLY=lrc_cfg make
+  pnr``): finished, in the table.
 - ``lrc_cfg``, port delays tied to the clock tree after the clock tree step
-  and after global routing: finished, in the table.
+  and after global routing, with ``rst_n`` false-pathed, on earlier sources:
+  finished (6,300 cells, 43 minutes, 3.8 GB).
 - ``lrc_cfg``, port delays tied to the clock tree after the clock tree step
   only: finished (6,300 cells, hold 16.9 ps at BC, setup met at WC, no DRC,
   12 minutes). It wrote the port delay report under an earlier name, so
-  ``make pnr`` cannot print it, and the run above replaces it.
+  ``make pnr`` cannot print it, and the runs above replace it.
+- ``lrc_err`` with the reset release timed (``LRC_PNR_ONLY=lrc_err make
+  pnr``): finished, in the table.
 - ``lrc_err``, port delays tied to the clock tree after the clock tree step
-  and after global routing, twice, the second time on the sources of this
-  version (``LRC_PNR_ONLY="lrc_err lrc_regs" make pnr``, stopped once
-  ``lrc_err`` had finished so that ``lrc_regs`` could run on more cores).
-  Both finished with the same figures, and the second is in the table.
+  and after global routing, with ``rst_n`` false-pathed, twice on earlier
+  sources (the second ``LRC_PNR_ONLY="lrc_err lrc_regs" make pnr``, stopped
+  once ``lrc_err`` had finished so that ``lrc_regs`` could run on more
+  cores). Both finished with the same figures.
 - ``lrc_regs``, the same way, twice, the second time on the sources of this
   version with six cores (``LRC_PNR_CORES=6 LRC_PNR_ONLY=lrc_regs make pnr``):
   both finished, and the second is in the table. Hold repair added
