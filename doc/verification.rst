@@ -1342,7 +1342,9 @@ No other line is a known corruption of host data or a hang of an AXI channel.
    * - KI-8
      - ``lrc_axi_out`` splits posted writes at 256 bytes when MPS is larger,
        limits I/O and configuration accesses to one DW, and holds at most 64
-       reads and 32 writes outstanding.
+       reads and 32 writes outstanding. While the host holds back W data, at
+       most four writes are accepted ahead of their last W beat, and a further
+       AW waits for W.
      - allowed
      - Legal PCI Express and AXI behaviour, chosen to keep the W buffer at
        four beats.
@@ -1861,6 +1863,52 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        against the bound with the held cycles counted. The per-request check
        of ``late_answers`` leaves out only held beats of the request's own
        ID, and the four tests that use it hold neither BREADY nor RREADY.
+
+   * - KI-118
+     - The planner's expiry check and the gap of the load rule compare a
+       deadline with the cycle counter by the sign of their 32-bit
+       difference. A read still unanswered about 2^31 cycles (4 s) after its
+       deadline counts as not expired again there. The slot expiry of
+       ``lrc_id_order`` holds once set.
+     - defect
+     - Only a host that holds RREADY low for about 4 s can cause it. Making
+       the planner's flag hold once set, as the slot's does, was not done in
+       the timing-critical planner, and the case is not simulated.
+   * - KI-119
+     - ``lrc_dl_rx`` framing, the segments of ``lrc_rx_tl`` and
+       ``lrc_rx_lookup`` forget a cut packet on link down or link reset only.
+       They rely on ``lrc_err`` raising link reset after the link is down and
+       on the disable request keeping it down until then, so the rest of a cut
+       packet can never arrive.
+     - allowed
+     - The drain order of the specification gives this. The link receive
+       rules of the interface do not state it for a partner that goes on
+       sending after the fall of ``link_up``.
+   * - KI-120
+     - ``lrc_rx_check`` accepts an AtomicOp of any length up to MPS and
+       answers it with UR. An AtomicOp with an operand size that the base
+       specification does not allow is not treated as malformed.
+     - defect
+     - The root port supports no AtomicOp completer, so such a request gets
+       UR and its credits back, and the host is not touched. Only the error
+       kind differs.
+   * - KI-121
+     - Completion Timeout Disable selects the longest timeout, 0x7FFFFFFF
+       cycles (4.03 s), and does not disable the timeout.
+     - allowed
+     - Deadlines are compared by the sign of a 32-bit difference, and a
+       finite timeout keeps the answer bound of every request, so the port
+       never waits forever on a dead device. The register map states it.
+   * - KI-122
+     - The RTL of the tag tracker, ``lrc_axi_out``, ``lrc_rx_tl``,
+       ``lrc_dl_rx``, ``lrc_dl_tx`` and the CRC lane changed after the last
+       ``make synth`` of the full design and has not been synthesized, timed
+       or run at gate level since. ``lrc_cfg``, ``lrc_err``, ``lrc_regs`` and
+       ``lrc_order`` are laid out on this version.
+     - not built
+     - The changes add no stage on a failing path of KI-29, but their timing
+       is not measured. The synthesis and layout notes give the version of
+       every figure.
 
 Not covered
 -----------
