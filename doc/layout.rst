@@ -492,7 +492,7 @@ and the two register columns are the same checks for register-to-register
 paths alone. Recovery is the worst recovery slack at WC and removal the worst
 removal slack at BC, at the reset and set pins of the registers, and both
 also count in the WNS and hold columns. Run time is the sum of the flow steps
-on a shared machine with four cores per run (six for the ``lrc_regs`` row).
+on a shared machine with four cores per run.
 Each row was printed by the unit's own ``LRC_PNR_ONLY=<unit> make pnr``, and
 ``make pnr`` prints a unit from the work folder of its last run, so a fresh
 work tree prints the other units as ``FAILED (not run)``. Units that were not
@@ -541,21 +541,21 @@ unit level failed (KI-84).
      - 4.0
      - met
    * - ``lrc_regs``
-     - 21,229
-     - 2,651.0
+     - 21,062
+     - 2,639.4
      - 16.3
      - 0.0
      - 0.0
-     - 9.3
-     - 358.9
-     - 22.6
-     - -
-     - -
+     - 12.9
+     - 340.2
+     - 16.6
+     - 391.6
+     - 43.9
      - 0
      - 0
-     - 53
-     - 11.4
-     - FAILED (no figure)
+     - 32
+     - 9.7
+     - met
    * - ``lrc_err``
      - 11,147
      - 1,414.5
@@ -625,19 +625,22 @@ unit level failed (KI-84).
 and that the register-to-register paths meet setup and hold, as in the
 synthesis notes. ``make pnr`` fails while any unit is not laid out clean.
 
-``lrc_regs`` routes with no DRC violation and meets both checks. Its worst
-setup path at WC has 158.3 ps to spare. Its worst hold path at BC, from the
-``cfg_settings`` input to its ``settings`` register, has 9.3 ps, and the same
-kind of path at WC 6.5 ps. The ``cfg_request`` outputs, which failed hold at
-BC by 117.9 ps with the earlier port delays, now pass. Hold repair added
-1,070 buffers after the clock tree and 8 after global routing, so the unit
-has 21,229 cells against 39,207 before. The run in the table was made on the
-sources of this version with six cores and repeated every figure of the run
-before it except run time and memory (53 minutes and 11.4 GB, against
-62 minutes and 10.5 GB with four cores). The input reference
-(``window_limit[111]``) sees the clock after 118.3 ps at BC and 204.0 ps at
-WC on the worst input hold paths, and the output reference
-(``settings[2008]``) after 145.7 ps at BC and 236.2 ps at WC.
+``lrc_regs`` routes with no DRC violation and meets all four checks. Its
+worst setup path at WC, from the ``apb_req`` input to the ``cfg_request``
+register, has 163.2 ps to spare. Its worst hold path at BC, from the
+``cfg_settings`` input to its ``settings`` register, has 12.9 ps, and the
+same path at WC 9.6 ps. The reset tree drives 3,510 reset and set pins, and
+at WC the release reaches the last of them (the set pin of ``msi_base[26]``)
+460.6 ps after the port, with 391.6 ps left for recovery. Removal at BC has
+43.9 ps at ``settings[112]``. Hold repair added 914 buffers for 275 endpoints
+after the clock tree (WC skew 81.7 ps) and none after global routing (WC
+skew 62.5 ps), so the unit has 21,062 cells. The input reference
+(``window_target[401]``) sees the clock after 118.2 ps at BC and 212.9 ps
+at WC in the final report. The run took 32 minutes and 9.7 GB with four
+cores. The run before it, with ``rst_n`` false-pathed and six cores, had
+21,229 cells, 158.3 ps of setup slack and 9.3 ps of hold slack. The
+``cfg_request`` outputs, which failed hold at BC by 117.9 ps with the fixed
+port delays of an earlier run, pass in both.
 
 ``lrc_cfg`` routes with no DRC violation and meets all four checks. Its
 worst setup path at WC, from the ``root_control`` register to the
@@ -767,14 +770,16 @@ All runs below used the RTL of this version unless said otherwise.
   sources (the second ``LRC_PNR_ONLY="lrc_err lrc_regs" make pnr``, stopped
   once ``lrc_err`` had finished so that ``lrc_regs`` could run on more
   cores). Both finished with the same figures.
-- ``lrc_regs``, the same way, twice, the second time on the sources of this
-  version with six cores (``LRC_PNR_CORES=6 LRC_PNR_ONLY=lrc_regs make pnr``):
-  both finished, and the second is in the table. Hold repair added
-  1,070 buffers for 281 endpoints after the clock tree (WC skew 87.0 ps) and
-  8 after global routing (WC skew 50.1 ps). The clock arrivals spanned
-  141.5 ps (earliest at BC) to 278.8 ps (latest at WC) after global routing,
-  the kind of range that the fixed moves of the earlier run had charged as
-  skew.
+- ``lrc_regs`` with the reset release timed (``LRC_PNR_ONLY=lrc_regs make
+  pnr``): finished, in the table.
+- ``lrc_regs`` with the port delays tied to the clock tree and ``rst_n``
+  false-pathed, twice, the second time with six cores
+  (``LRC_PNR_CORES=6 LRC_PNR_ONLY=lrc_regs make pnr``): both finished with
+  the same figures. Hold repair added 1,070 buffers for 281 endpoints after
+  the clock tree (WC skew 87.0 ps) and 8 after global routing (WC skew
+  50.1 ps). The clock arrivals spanned 141.5 ps (earliest at BC) to
+  278.8 ps (latest at WC) after global routing, the kind of range that the
+  fixed moves of the earlier run had charged as skew.
 - ``lrc_regs``, with the port delays moved by fixed numbers (the earliest
   arrival over both corners and the latest over both corners, applied at
   both corners): finished. It routes with no DRC violation and meets setup
