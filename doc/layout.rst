@@ -573,21 +573,21 @@ unit level failed (KI-84).
      - 6.3
      - met
    * - ``lrc_order``
-     - 8,451
-     - 1,077.7
-     - 11.4
+     - 8,005
+     - 1,043.8
+     - 11.0
      - 0.0
      - 0.0
-     - 28.3
-     - 104.5
-     - 46.8
-     - -
-     - -
+     - 8.1
+     - 158.7
+     - 43.2
+     - 493.9
+     - 8.4
      - 0
      - 0
-     - 67
-     - 6.2
-     - FAILED (no figure)
+     - 18
+     - 6.1
+     - met
    * - ``lrc_crc32_lane`` (block of ``lrc_dl_rx``)
      - 14,296
      - 2,052.1
@@ -674,28 +674,25 @@ after 96.0 ps at BC and 174.5 ps at WC in the final report. The run took
 21 minutes and 6.3 GB. The run before it, with ``rst_n`` false-pathed, had
 10,858 cells, 92.7 ps of setup slack and 16.7 ps of hold slack.
 
-``lrc_order`` routes with no DRC violation and meets both checks. Its worst
-setup path at WC, from the ``arrival`` input to ``arrival_q``, has 15.7 ps to
-spare, and its worst hold path at BC, from the ``np_head`` input to the
-``read_request`` register, 28.3 ps. Register-to-register paths have 104.5 ps
-for setup and 46.8 ps for hold. Hold repair after the clock tree added 1,140
-buffers for 397 endpoints (WC skew 80.4 ps), and none was needed after
-global routing (WC skew 47.5 ps). The clock reached the registers between
-92.8 ps (earliest over both corners) and 197.6 ps (latest). The unit grew
-from 5,849 cells in synthesis to 8,451, and the run took 67 minutes with
-6.2 GB.
-
-The run used the port budgets of ``lrc_order`` from before the last change of
-the SDC, which gave ``cpl_head`` 100 ps less, ``np_head_pop`` 50 ps less and
-``order_idle`` a budget of its own (500 ps inside the unit). The unit has not
-been laid out again since. We timed the routed database again in OpenROAD
-with the SDC of this version, its parasitics, and the port delays tied to the
-final clock tree in the same way. The worst setup slack at WC is then 20.2 ps
-(``cpl_head_pop``) and the worst hold slack at BC 28.3 ps. With the SDC of
-the run the same check gives 21.0 ps and 28.3 ps, against 15.7 ps and
-28.3 ps in the run's own report, because it picks the reference registers on
-the final tree rather than after global routing. The figures with the moved
-budgets are therefore an estimate.
+``lrc_order`` routes with no DRC violation and meets all four checks, with
+the port budgets of this version of the SDC. Its worst setup path at WC,
+from ``arrival_q`` to the ``arrival_stamp`` output, has 18.3 ps to spare,
+and its worst hold path at BC, from the ``posted_head`` input to the
+``write_request`` register, 8.1 ps. Register-to-register paths have
+158.7 ps for setup and 43.2 ps for hold. Hold repair after the clock tree
+added 579 buffers for 349 endpoints (WC skew 55.2 ps) and after global
+routing 117 for 83 endpoints (WC skew 81.4 ps). Four of them sit at the
+``rst_n`` input, ahead of the reset tree of 335 pins. Setup repair after
+global routing left ``cpl_head_pop`` at -17.9 ps on the parasitics of global
+routing, and on the routed parasitics of the final report every path
+meets. At WC the release reaches
+the last reset pin (``ido_table[63]``) 385.8 ps after the port, with
+493.9 ps left for recovery. Removal at BC has 8.4 ps at ``ido_table[230]``,
+whose clock arrives 64.2 ps after that of the input reference
+(``ido_table[62]``, 71.3 ps at BC). The unit grew from 5,849 cells in
+synthesis to 8,005, and the run took 18 minutes with 6.1 GB. The run before
+it, with ``rst_n`` false-pathed and the port budgets of an earlier SDC, had
+8,451 cells, 15.7 ps of setup slack and 28.3 ps of hold slack.
 
 The ``lrc_crc32_lane`` block of ``lrc_dl_rx`` routes with no DRC violation
 and meets both checks on its own ports. Its worst setup path at WC runs from
@@ -800,9 +797,11 @@ All runs below used the RTL of this version unless said otherwise.
   with -44.9 ps left. Two more were stopped by hand, one when the move was
   found to add the new delays beside the old ones, one to give the machine
   to the smaller units.
+- ``lrc_order`` with the reset release timed (``LRC_PNR_ONLY=lrc_order make
+  pnr``): finished, in the table.
 - ``lrc_order``, port delays tied to the clock tree after the clock tree
-  step and after global routing (``LRC_PNR_ONLY=lrc_order make pnr``):
-  finished, in the table.
+  step and after global routing, with ``rst_n`` false-pathed and earlier
+  port budgets: finished (8,451 cells, 67 minutes, 6.2 GB).
 - ``lrc_order`` on earlier sources, with the fixed moves: stopped in global
   routing. After the clock tree step its worst setup slack was -906.0 ps, on
   the port path from ``arrival`` to ``arrival_stamp`` (-798.4 ps in
