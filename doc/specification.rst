@@ -491,9 +491,9 @@ An AW is held while 64 or more beats are owed, so a deadline counts at most
 timeout, less 2 x N - 24 cycles when N is above 12.
 
 AXI sets no limit between an AW and its W data, so the deadline is paused
-while the host holds the data back. Every cycle after the AW handshake and
-before the write's last W handshake in which WVALID is low moves the deadline
-one cycle later. A cycle in which the host offers a beat and the block does
+while the host holds the data back. Every cycle from the AW handshake up to
+the write's last W handshake, that one excluded, in which WVALID is low moves
+the deadline one cycle later. A cycle in which the host offers a beat and the block does
 not take it is not a pause. If the block still holds the write's data three
 cycles before its deadline, the deadline is fixed at that point, and WVALID
 low in the last three cycles no longer counts.

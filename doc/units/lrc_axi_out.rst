@@ -289,9 +289,11 @@ taken).
 
 The host may offer W data as late as it likes, so a write's deadline must not
 run while the host holds its data back. The entry keeps the write's deadline
-and its time stamp, which starts as the handshake cycle. In every cycle in
+and its time stamp, which starts as the handshake cycle. For every cycle in
 which the write still has W beats to take and WVALID is low, the stamp and
-the deadline both move one cycle later. A cycle in which the host offers a
+the deadline both move one cycle later. WVALID is registered first, because
+it comes straight from the port, so the move comes a cycle late and the AW
+cycle itself counts. A cycle in which the host offers a
 beat that the unit refuses is counted, so a write held by withheld posted
 credits or a full park still expires. The ticket leaves for lrc_tag_tracker
 when the last W beat is taken, and from then on the deadline runs in plain

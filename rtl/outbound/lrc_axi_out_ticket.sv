@@ -146,10 +146,19 @@ module lrc_axi_out_ticket
 
   logic [DEPTH-1:0] pause;
   logic [     10:0] early [DEPTH];
+  logic             host_idle_q;
+
+  // WVALID comes straight from the port, so a paused cycle is counted a cycle
+  // later. The count is the same, and the AW cycle itself counts when WVALID
+  // is low in it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) host_idle_q <= 1'b0;
+    else host_idle_q <= host_idle;
+  end
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      pause[e] = open[e] && host_idle;
+      pause[e] = open[e] && host_idle_q;
       early[e] = (11'(beats[e]) > 11'(DEADLINE_SLACK / 2)) ? {1'b0, beats[e], 1'b0}
                                                             : 11'(DEADLINE_SLACK);
     end

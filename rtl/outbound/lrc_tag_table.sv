@@ -251,11 +251,19 @@ module lrc_tag_table
   logic                     rel_unfit;
   logic                     reissue_held;
   logic      [NUM_TAGS-1:0] accept_each;
+  logic                     active;  // out of reset
+
+  // Ready comes from a flop a cycle after reset ends, so that rst_n does not
+  // reach the release logic as data.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) active <= 1'b0;
+    else active <= 1'b1;
+  end
 
   assign rel_hdr           = cpl_release.hdr;
   assign rel_tag           = cpl_release_tag;
   assign rel_np_index      = np_index(rel_tag);
-  assign cpl_release_ready = rst_n && !reissue_held;
+  assign cpl_release_ready = active && !reissue_held;
   assign rel_take          = cpl_release_valid && cpl_release_ready;
 
   lrc_tag_table_decide #(
