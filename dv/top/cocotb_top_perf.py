@@ -68,17 +68,27 @@ async def throughput_receive(dut):
     tb.check(require_answers=False)
 
 
+async def peak_host_reads(tb, peak):
+    """Most reads that the host has accepted and not yet answered with their last beat."""
+    while True:
+        await RisingEdge(tb.dut.clk)
+        peak[0] = max(peak[0], len(tb.host.reads))
+
+
 async def dma_read_rate(tb, mps_code):
     await tb.write_reg("LRC_CFG_DEVICE_CONTROL", mps_code << tb.reg("LRC_CFG_DEVCTL_MPS_SHIFT"))
     tb.host.r_latency = 533
     for index in range(1600):
         tb.device_read(HOST64 + 512 * index, 512, tag=index % 256)
     start_bytes = lambda tb: sum(4 * decode(raw).payload_dw for _, raw in tb.port.direct_completions)
+    peak = [0]
+    watch = cocotb.start_soon(peak_host_reads(tb, peak))
     rate, = await measure_window(tb, [start_bytes])
+    watch.cancel()
     await tb.wait_for(lambda: tb.link.outstanding() == 0, 100000, "device reads drained")
     await tb.wait_for(lambda: not tb.host.reads, 100000, "host reads drained")
     await tb.cycles(2000)
-    return rate
+    return rate, peak[0]
 
 
 @cocotb.test()
@@ -87,8 +97,9 @@ async def throughput_dma_read(dut):
     tb = Testbench(dut)
     await tb.bring_up(mps_code=0)
     for mps_code in (0, 1):
-        rate = await dma_read_rate(tb, mps_code)
+        rate, outstanding = await dma_read_rate(tb, mps_code)
         measure(tb.log, f"throughput_dma_read_mps{128 << mps_code}", rate, "B/cycle", "report")
+        measure(tb.log, f"throughput_dma_read_mps{128 << mps_code}_outstanding", outstanding, "reads", "report")
     tb.check(require_answers=False)
 
 

@@ -96,7 +96,7 @@ top-level tests write to `build/measurements.txt`.
 | Three 4 KB CPU reads with interleaved 64-byte completions | 64.0 B per cycle | at least 48 | `r_rate_interleaved_completions` |
 | Idle R cycles in a 4 KB read answered by back-to-back 64-byte completions | 0 | 0 | `r_back_to_back_releases_aligned`, `_unaligned` |
 | One-DW reads on 64 IDs whose completions arrive two per link beat, R beats per cycle with RREADY high | 0.93 (KI-89) | 1 | `release_back_to_back_s95`, `_s96` (`test_top_release.py`) |
-| Device reads of 512 bytes with the host answering every read 1 us late, at MPS 128 and 256 | 42.7 and 51.2 B per cycle | reported | `throughput_dma_read` |
+| Device reads of 512 bytes with the host answering every read 1 us late, at MPS 128 and 256 | 42.7 and 51.2 B per cycle, with at most 128 reads (every read slot) outstanding at the host | reported | `throughput_dma_read` |
 | Transmit with 1 TLP in 500 corrupted | 81.8 % of clean | at least 70 % | `error_recovery` |
 | Receive with 1 TLP in 500 corrupted | 100.1 % of clean | at least 70 % | `error_recovery` |
 | TLPs lost, duplicated, reordered or made up in that run, each direction (4,800 sent) | 0 | 0 | `error_recovery` |
