@@ -887,7 +887,9 @@ Each measurement prints one line ``MEASURE <name> <value> <unit> target
    * - ``throughput_transmit``, ``throughput_receive``
      - at least 48 B per cycle
      - ``throughput_transmit``, ``throughput_receive``
-   * - ``throughput_dma_read_mps128``, ``throughput_dma_read_mps256``
+   * - ``throughput_dma_read_mps128``, ``throughput_dma_read_mps256``,
+       and each with ``_outstanding`` (most reads accepted by the host and
+       not yet answered)
      - reported
      - ``throughput_dma_read``
    * - ``error_recovery_transmit``, ``error_recovery_receive``
@@ -1030,6 +1032,9 @@ writes them to ``build/measurements.txt``. Every environment self-test passes.
      - reported
    * - ``throughput_dma_read_mps256``
      - 51.2 B per cycle
+     - reported
+   * - ``throughput_dma_read_mps128_outstanding``, ``_mps256_outstanding``
+     - 128 and 128 reads
      - reported
    * - ``error_recovery_transmit``
      - 81.8 % of clean
