@@ -281,19 +281,19 @@ request fields and read tickets were moved into register files.
 Results
 -------
 
-The table below gives every unit, the glue and the linked full design of the
-final sources, at the slow corner, with the speed script and the flop array
+The table below gives every unit, the glue and the linked full design of
+this version, at the slow corner, with the speed script and the flop array
 limit of the flow (4,096 bits). The slack is in picoseconds, and times are
 wall-clock minutes on a shared machine. One ``make synth``
-(``LRC_SYNTH_JOBS=3``, 31 minutes) synthesized every unit from one version.
-The tag tracker, whose ring read port changed after it, and ``lrc_axi_out``
-and ``lrc_err``, whose port budgets moved, were then brought up to date by
-``make synth`` with ``LRC_SYNTH_ONLY`` in the same build folder, and the
-full design was timed again there. The sources of the other units did not
-change in between, so every netlist belongs to the final sources. These
-runs were made while ``rst_n`` was a false path without a port delay, so they
-contain no path from ``rst_n``, no recovery check and no release figure of
-the glue.
+(``LRC_SYNTH_JOBS=2``) synthesized every unit. The tag tracker and
+``lrc_axi_out``, whose reset and WVALID paths it showed failing, were then
+changed and brought up to date by ``make synth`` with ``LRC_SYNTH_ONLY`` in
+the same build folder, and the full design was timed again there. The
+sources of the other units did not change in between, so every netlist
+belongs to this version. The release of the reset is timed in every run:
+each unit's recovery checks from its ``rst_n`` port have 950.5 ps or more to
+spare, and the glue's release reaches every unit's ``rst_n`` pin with
+812.1 ps to spare (``u_rst_sync`` to ``u_axi_in``).
 
 .. list-table::
    :header-rows: 1
@@ -314,16 +314,16 @@ the glue.
      - 0.0
      - 0
      - 513.6
-     - 3
+     - 4
      - met
    * - ``lrc_dl_tx``
-     - 135,851
-     - 32,725.2
-     - 104.2
+     - 135,255
+     - 32,669.8
+     - 88.2
      - 0.0
      - 0
-     - 321.5
-     - 6
+     - 347.1
+     - 7
      - met
    * - ``lrc_tx_tl``
      - 70,106
@@ -335,39 +335,39 @@ the glue.
      - 3
      - met
    * - ``lrc_rx_tl``
-     - 291,139
-     - 70,669.8
-     - 85.5
+     - 293,831
+     - 70,970.7
+     - 8.8
      - 0.0
      - 0
-     - 262.7
-     - 12
+     - 141.2
+     - 14
      - met
    * - ``lrc_tag_tracker``
-     - 417,854
-     - 58,312.9
-     - -17.4
-     - -492.9
-     - 56
-     - 31.8
-     - 12
+     - 416,272
+     - 58,186.4
+     - -4.1
+     - -4.1
+     - 1
+     - 17.3
+     - 21
      - ports only
    * - ``lrc_axi_out``
-     - 83,234
-     - 11,238.5
-     - 78.4
+     - 84,213
+     - 11,460.4
+     - 50.6
      - 0.0
      - 0
-     - 430.6
-     - 3
+     - 524.7
+     - 6
      - met
    * - ``lrc_dl_rx``
-     - 62,838
-     - 8,701.6
-     - 127.5
+     - 62,424
+     - 8,713.5
+     - 175.2
      - 0.0
      - 0
-     - 869.8
+     - 978.1
      - 4
      - met
    * - ``lrc_order``
@@ -380,77 +380,62 @@ the glue.
      - 1
      - met
    * - ``lrc_err``
-     - 5,553
-     - 1,012.7
-     - 214.8
+     - 5,672
+     - 1,015.7
+     - 213.2
      - 0.0
      - 0
-     - 883.7
+     - 925.5
      - 1
      - met
    * - ``lrc_regs``
-     - 14,210
-     - 2,153.4
+     - 14,197
+     - 2,152.0
      - 63.6
      - 0.0
      - 0
-     - 1,113.7
+     - 1,108.8
      - 1
      - met
    * - ``lrc_cfg``
-     - 5,089
-     - 629.0
-     - 230.6
+     - 5,064
+     - 626.8
+     - 234.2
      - 0.0
      - 0
-     - 1,274.5
+     - 1,279.4
      - 1
      - met
    * - full design (``lrc_top``)
-     - 1,175,490
-     - 228,328.7
-     - -215.9
-     - -67,712.6
-     - 635
-     - -215.9
+     - 1,176,650
+     - 228,680.7
+     - -232.4
+     - -8,524.6
+     - 96
+     - -232.4
      - -
      - missed
 
 Ten units meet 1.876 ns with their ports. The tag tracker meets between
-registers and misses by 17.4 ps at its ports, from ``cpl_release`` into the
-read and tag flags of the release (31 to 34 levels, KI-29). The full design
-misses by 215.9 ps on 635 endpoints, counted by the unit of their start and
-end register with a separate OpenSTA run on the same netlists:
+registers (17.3 ps) and misses by 4.1 ps at one port, from its drain
+register to ``rd_tag_valid`` (7 levels, KI-29). The full design misses by
+232.4 ps on 96 endpoints, and every one of them ends in the completion ring
+of ``lrc_rx_tl``: the table's query hit register in the tracker through the
+planner's ring lines and ``cpl_ring_read`` into the read row register and
+read enables of the ring banks (24 levels). The path inside the tracker from
+``reissue_valid`` through the release lookahead, which missed by 160.5 ps in
+the run before, now meets, and the worst path there has 17.3 ps to spare
+(43 levels). Every other path across units meets.
 
-.. list-table::
-   :header-rows: 1
-
-   * - From
-     - To
-     - Endpoints
-     - Worst (ps)
-     - Worst path
-   * - ``lrc_tag_tracker``
-     - ``lrc_tag_tracker``
-     - 539
-     - -160.5
-     - ``reissue_valid`` of the tag table through the release lookahead and
-       the release decision into the read flags of the answer planner (30
-       levels). One gate in the lookahead takes 318.9 ps for a fanout of 10,
-       which the tracker's own run does not show.
-   * - ``lrc_tag_tracker``
-     - ``lrc_rx_tl``
-     - 96
-     - -215.9
-     - The table's query hit register through the planner's ring lines and
-       ``cpl_ring_read`` into the read row register and read enables of the
-       completion ring banks (24 levels).
-
-Every other path across units meets. The first run of one version, before
-the tracker's held ring lines and the last budget moves, gave -340.3 ps on
-670 endpoints, and the run before this round -458.7 ps (1,140,087 cells) and
--2,089.8 ps before that. The worst path that ends in each unit is listed per
-submodule in ``timing.log`` (lines starting ``lrc_module``).
+In the first run of this version the tracker missed by 419.4 ps from
+``rst_n`` through the release ready of the tag table into the tag flags (31
+levels), because the table used ``rst_n`` as data, and ``lrc_axi_out`` by
+78.5 ps from WVALID into the deadline counters of its write tickets. Both
+now start from a register. The run before this version, made while
+``rst_n`` was a false path, gave -215.9 ps on 635 endpoints for the full
+design, and the runs before it -340.3, -458.7 and -2,089.8 ps. The worst
+path that ends in each unit is listed per submodule in ``timing.log`` (lines
+starting ``lrc_module``).
 
 Unit runs
 ---------
@@ -909,13 +894,10 @@ Cells by module, each without its submodules (417,854 in all):
    * - ``lrc_tag_tracker`` itself
      - 447
 
-``lrc_tag_table`` takes ``rst_n`` into ``cpl_release_ready`` and so into
-the release take (``rel_take``) of its release decision, where
-``cpl_release_valid`` also enters. Under the reset's input delay of 938 ps a
-path from ``rst_n`` through the take has about 560 ps less than the same
-path from ``cpl_release_valid`` (375 ps), and the release paths already miss
-by 17.4 ps. The tracker has not been synthesized under the reset budget, so
-its figure is not known.
+``lrc_tag_table`` takes its release ready from a flop that rises a cycle
+after reset ends. With ``rst_n`` itself in the ready, a path from ``rst_n``
+under its input delay of 938 ps ran through the release take into the tag
+flags and missed by 419.4 ps.
 
 The registered reads of the walk and the planner cost about 15,600 cells,
 most of them in the 64-to-1 selects of each candidate slot, the finish slots

@@ -1326,11 +1326,10 @@ No other line is a known corruption of host data or a hang of an AXI channel.
    * - KI-2
      - Only ``lrc_regs``, ``lrc_cfg``, ``lrc_err`` and ``lrc_order`` are laid out clean at
        1.876 ns (``make pnr``): every net routed, no router DRC violation,
-       and no negative setup slack at WC or hold slack at BC, with the port
-       delays tied to each corner's clock tree. The unit level of
-       ``lrc_dl_rx`` failed (KI-84). ``lrc_order`` was laid out before three
-       of its port budgets moved and only timed again with them (layout
-       notes). ``lrc_tx_tl`` is split into two blocks
+       no negative setup or recovery slack at WC and no negative hold or
+       removal slack at BC, with the port delays, ``rst_n`` among them, tied
+       to each corner's clock tree. The unit level of ``lrc_dl_rx`` failed
+       (KI-84). ``lrc_tx_tl`` is split into two blocks
        (``lrc_tx_out_fifo`` and ``lrc_tx_posted_data``) and has not been laid
        out. The other large units have not been laid out.
      - not built
@@ -1435,16 +1434,13 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        The Verilator runs of the same properties, the buffer assertions and
        the unit tests (``test_drain_cut_without_link_reset``) cover the rest.
    * - KI-29
-     - The full design misses 1.876 ns by 215.9 ps on 635 endpoints
-       (``make synth`` of the final sources, 1,175,490 cells). From the tag
+     - The full design misses 1.876 ns by 232.4 ps on 96 endpoints
+       (``make synth`` of this version, 1,176,650 cells), all from the tag
        table's query hit register through the planner's ring lines and
        ``cpl_ring_read`` into the read row register and read enables of the
-       completion ring in ``lrc_rx_tl`` (96 endpoints, 24 levels), and inside
-       the tracker from ``reissue_valid`` through the release lookahead into
-       the planner's read flags (539 endpoints, -160.5 ps, 30 levels).
-       ``lrc_tag_tracker`` alone meets register to register (+31.8 ps) and
-       misses by 17.4 ps at its ports, from ``cpl_release`` into the same
-       read flags (417,854 cells, 56 endpoints).
+       completion ring in ``lrc_rx_tl`` (24 levels). ``lrc_tag_tracker``
+       alone meets register to register (+17.3 ps) and misses by 4.1 ps at
+       one port, from its drain register to ``rd_tag_valid`` (7 levels).
      - target miss
      - The expiry walk, the planner and the release read the tag and slot
        state from registers, the walk and the planner have their own timeout
@@ -1452,11 +1448,9 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        late, the direct load reads its ticket fields from a copy of their
        register file, and the planner holds the ring lines of its current
        tag. A new tag's lines still follow the table's query in the cycle of
-       the planner's decision, and the release still decides the read flags
-       in its own cycle. In the full design one gate of the lookahead drives
-       a fanout of 10 in 318.9 ps, which the tracker's own run does not show.
-       This is the third full-design run of one version (-458.7 ps and
-       -340.3 ps before in this round).
+       the planner's decision. The path from ``reissue_valid`` through the
+       release lookahead now meets in the full design. This is the fourth
+       full-design run of one version (-215.9, -340.3 and -458.7 ps before).
    * - KI-34
      - A fresh TLP of more than two input beats reaches ``link_tx`` one cycle
        later per beat past the second, and ``lrc_dl_tx`` grew by about 35 % in
@@ -1905,15 +1899,15 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        finite timeout keeps the answer bound of every request, so the port
        never waits forever on a dead device. The register map states it.
    * - KI-122
-     - The RTL of the tag tracker, ``lrc_axi_out``, ``lrc_rx_tl``,
-       ``lrc_dl_rx``, ``lrc_dl_tx`` and the CRC lane changed after the last
-       ``make synth`` of the full design and has not been synthesized, timed
-       or run at gate level since. ``lrc_cfg``, ``lrc_err``, ``lrc_regs`` and
-       ``lrc_order`` are laid out on this version.
+     - The netlists of this version have not been run at gate level
+       (``make gate``), and only ``lrc_cfg``, ``lrc_err``, ``lrc_regs`` and
+       ``lrc_order`` are laid out on it. The tag tracker, ``lrc_axi_out``,
+       ``lrc_rx_tl``, ``lrc_dl_rx``, ``lrc_dl_tx`` and the CRC lane changed
+       since the last gate-level run.
      - not built
-     - The changes add no stage on a failing path of KI-29, but their timing
-       is not measured. The synthesis and layout notes give the version of
-       every figure.
+     - ``make gate`` takes about 15 minutes and 12 GB, which did not fit
+       beside the layout and CI runs of this version. The synthesis and
+       layout notes give the version of every figure.
 
 Not covered
 -----------
