@@ -123,55 +123,50 @@ are in `doc/models.rst`, proofs in `doc/formal.rst` and coverage figures in
 
 ## Timing and layout
 
-`make synth` of the final sources synthesized all eleven units and the glue
-and timed the linked full design (1.18 million cells) at the slow corner.
-Ten units meet 1.876 ns alone with their ports, among them `lrc_rx_tl` after
-its ring write change and `lrc_dl_tx` after its split into layout blocks.
-`lrc_tag_tracker` meets between registers and misses by 17.4 ps at its
-ports. The full design misses by 215.9 ps, on paths from the tracker's
-answer planner into the completion ring's read registers in `lrc_rx_tl` and
-inside the tracker from its release lookahead (KI-29). No path from the
-completion release of `lrc_order` fails any more, and every other path
-across units meets. Port budgets between units moved only where the full
-design showed the room, each with its reason in the SDC. The figures are in
+`make synth` of this version synthesized all eleven units and the glue and
+timed the linked full design (1.18 million cells) at the slow corner, with
+the release of the synchronized reset timed at every unit's `rst_n` port and
+in the glue. Ten units meet 1.876 ns alone with their ports and their
+recovery checks. `lrc_tag_tracker` meets between registers and misses by
+4.1 ps at one port. The full design misses by 232.4 ps on 96 endpoints, all
+on the path from the tracker's answer planner into the completion ring's
+read registers in `lrc_rx_tl` (KI-29). Every other path across units meets,
+and the glue's release reaches every unit's `rst_n` with 812.1 ps to spare.
+Port budgets between units moved only where the full design showed the
+room, each with its reason in the SDC. The figures are in
 `doc/synthesis.rst`.
 
-`make pnr` results are in `doc/layout.rst`. The port delays follow the clock
-tree of each corner. `lrc_regs`, `lrc_cfg`, `lrc_err` and `lrc_order` are laid
-out clean: every net routed, no router DRC violation, and no negative setup
-slack at WC or hold slack at BC at 1.876 ns. `lrc_order` was laid out before
-three of its port budgets moved, and its routed layout still meets them in a
-timing check. `lrc_dl_rx` goes through the flow's block abstraction: its two
-blocks (the LCRC lane, 14,296 cells, and `lrc_dl_rx_frame`, 13,863) are laid
-out clean, and its unit level failed in three runs, twice in the power grid
-and once in the clock tree step (KI-84). `lrc_tx_tl` is split into two blocks,
-its output FIFO and its posted payload store, and has not been laid out.
-`lrc_dl_tx` is split into blocks, of which three likely need dies sized for
-their pins (KI-112), and has not been laid out either. The other units have
-not been laid out. The block is laid out unit by unit, and units above about
-50,000 cells go through the block abstraction.
+`make pnr` results are in `doc/layout.rst`. The port delays, `rst_n` among
+them, follow the clock tree of each corner. `lrc_regs`, `lrc_cfg`, `lrc_err`
+and `lrc_order` are laid out clean on this version: every net routed, no
+router DRC violation, no negative setup or recovery slack at WC and no
+negative hold or removal slack at BC at 1.876 ns. `lrc_dl_rx` goes through
+the flow's block abstraction. Its unit level failed in three earlier runs,
+twice in the power grid and once in the clock tree step (KI-84), and its
+blocks are given in the layout notes with the version they were laid out
+on. `lrc_tx_tl` is split into two blocks, its output FIFO and its posted
+payload store, and has not been laid out. `lrc_dl_tx` is split into blocks,
+of which three likely need dies sized for their pins (KI-112), and has not
+been laid out either. The other units have not been laid out. The block is
+laid out unit by unit, and units above about 50,000 cells go through the
+block abstraction.
 
-`make gate` passed on the netlists of a full-design synthesis of the version
-that resets the deadlines of the ticket lists (1,140,087 cells in `make
-synth`), and again with the tag tracker synthesized with the arrival record
-change described below. Its reset check shows every control output known after
+`make gate` passed on the netlists of an earlier version (1,140,087 cells in
+`make synth`), with the tag tracker synthesized again with its arrival
+record change. Its reset check shows every control output known after
 reset. Its smoke test enumerates the endpoint through ECAM, writes and reads
-64 bytes of MMIO and has the device send one DMA write and one MSI, with every
-control output known on every cycle. On earlier netlists two storage elements
-that are read before they are written, while the RTL ignores the value, made
-outputs unknown. The deadline reset removed one, and the arrival records of
-the tag table now take their head record from a reset register while the list
-is empty, which removed the other. Every unit netlist of the newest run passes
-the reset check alone. The tag tracker, `lrc_rx_tl`, `lrc_dl_tx` and
-`lrc_tx_tl` changed after that version, and their newer netlists have not
-been run at gate level. The runs are described in `doc/layout.rst`.
+64 bytes of MMIO and has the device send one DMA write and one MSI, with
+every control output known on every cycle. The netlists of this version
+have not been run at gate level (KI-122). The runs are described in
+`doc/layout.rst`.
 
 ## Release
 
 This version is not release 1.0. In the way are the timing of the tag
-tracker and of the full design (KI-29), the layout of the units not yet laid out (KI-2, KI-84,
-KI-105, KI-112), and the idle R cycles between one-beat reads whose
-completions arrive back to back (KI-89). The known issues are listed in
+tracker and of the full design (KI-29), the layout of the units not yet laid
+out (KI-2, KI-84, KI-105, KI-112), the gate-level run of this version
+(KI-122), and the idle R cycles between one-beat reads whose completions
+arrive back to back (KI-89). The known issues are listed in
 `doc/verification.rst`, each with its kind. The only one that can return wrong
 data to the host is KI-11, a completion that a device sends twice for a tag
 that was since reused, which PCI Express gives a root port no means to tell
