@@ -502,8 +502,11 @@ Rows without a recovery or removal figure come from runs on earlier
 constraints, in which ``rst_n`` was a false path and had no port delay, so
 the release of the reset was not timed and repair did not buffer for it.
 ``make pnr`` prints such a run as ``FAILED (no figure for recovery_ws
-removal_ws)``, shortened here. The block rows of ``lrc_dl_rx`` come from its last run, whose
-unit level failed (KI-84).
+removal_ws)``, shortened here. The block rows of ``lrc_dl_rx`` are of this
+version, with ``in_abandon`` on the LCRC lane and ``lane_abandon`` on the
+frame block, and were printed by ``LRC_PNR_ONLY=lrc_dl_rx LRC_PNR_CORES=4
+make pnr``. That run was stopped in the unit's synthesis once both blocks had
+finished, so the unit level was not run again (KI-84).
 
 .. list-table::
    :header-rows: 1
@@ -588,38 +591,38 @@ unit level failed (KI-84).
      - 18
      - 6.1
      - met
-   * - ``lrc_crc32_lane`` (block of ``lrc_dl_rx``)
-     - 14,296
-     - 2,052.1
-     - 40.7
-     - 0.0
-     - 0.0
-     - 31.9
-     - 597.4
-     - 49.6
-     - -
-     - -
-     - 0
-     - 0
-     - 23
-     - 5.7
-     - FAILED (no figure)
    * - ``lrc_dl_rx_frame`` (block of ``lrc_dl_rx``)
-     - 13,863
-     - 1,854.1
-     - 44.1
+     - 14,002
+     - 1,870.6
+     - 44.4
      - 0.0
      - 0.0
-     - 14.2
-     - 572.5
-     - 20.3
-     - -
-     - -
+     - 13.0
+     - 523.9
+     - 20.7
+     - 562.8
+     - 23.0
      - 0
      - 0
-     - 28
-     - 5.2
-     - FAILED (no figure)
+     - 21
+     - 5.1
+     - met
+   * - ``lrc_crc32_lane`` (block of ``lrc_dl_rx``)
+     - 14,202
+     - 2,032.0
+     - 40.8
+     - 0.0
+     - 0.0
+     - 22.9
+     - 601.4
+     - 49.3
+     - 869.4
+     - 22.9
+     - 0
+     - 0
+     - 17
+     - 5.6
+     - met
 
 "Ports only" means that every failing path starts or ends at a unit port
 and that the register-to-register paths meet setup and hold, as in the
@@ -694,22 +697,30 @@ synthesis to 8,005, and the run took 18 minutes with 6.1 GB. The run before
 it, with ``rst_n`` false-pathed and the port budgets of an earlier SDC, had
 8,451 cells, 15.7 ps of setup slack and 28.3 ps of hold slack.
 
-The ``lrc_crc32_lane`` block of ``lrc_dl_rx`` routes with no DRC violation
-and meets both checks on its own ports. Its worst setup path at WC runs from
-the ``in_seq`` input to the first fold stage (``stage1_group``) with 9.4 ps
-to spare, against the default input budget of half a cycle plus the WC skew
-(17.2 ps). In the unit ``in_seq`` comes from a register in
-``lrc_dl_rx_frame``, and the unit level times that path again through the
-block's timing model. The worst hold path at BC, from ``in_last`` to its
-register, has 31.9 ps. Timing repair found no violation after the clock
-tree or after global routing. The block came out at 14,296 cells on a die of
-73.1 × 73.1 µm, and its abstract serves all three lanes of the unit.
+The ``lrc_dl_rx_frame`` block routes with no DRC violation and meets all
+four checks. Its worst setup path at WC, from the ``link_rx_valid`` input to
+``open_q[9]``, has 306.8 ps to spare, and its worst hold path at BC, from
+``link_rx[331]`` to ``lane_data[305]``, 13.0 ps. Hold repair added 675
+buffers for 486 endpoints after the clock tree (WC skew 40.4 ps) and 2 after
+global routing (WC skew 32.7 ps). One of them sits at the ``rst_n`` input,
+ahead of the reset tree of the 491 registers with a reset. At WC the release
+reaches the last of them (``tlp_end[89]``) 367.9 ps after the port, with
+562.8 ps left for recovery, and removal at BC has 23.0 ps at
+``stream_valid``. The block came out at 14,002 cells on a die of
+67.1 × 67.1 µm in 21 minutes with 5.1 GB.
 
-The ``lrc_dl_rx_frame`` block also routes with no DRC violation and meets
-both checks on its own ports, with 301.8 ps to spare for setup at WC and
-14.2 ps for hold at BC. Hold repair after the clock tree added 629 buffers
-for 482 endpoints (WC skew 44.9 ps), and none was needed after global
-routing. It came out at 13,863 cells on a die of 66.9 × 66.9 µm.
+The ``lrc_crc32_lane`` block also routes with no DRC violation and meets all
+four checks. Its worst setup path at WC runs from the ``in_seq`` input to the
+first fold stage (``stage1_group[43]``) with 23.5 ps to spare, against the
+input budget of half a cycle plus the WC skew (15.0 ps). In the unit
+``in_seq`` comes from a register in ``lrc_dl_rx_frame``, and the unit level
+times that path again through the block's timing model. The worst hold slack
+at BC is the removal check at ``out_valid`` (22.9 ps), and the worst hold
+path of data, from ``in_last`` to ``stage1_last``, has 34.7 ps. Only five
+registers take the reset, and recovery at WC has 869.4 ps. Hold repair added
+one buffer after the clock tree and none after global routing. The block came
+out at 14,202 cells on a die of 72.7 × 72.7 µm in 17 minutes with 5.6 GB,
+and its abstract serves all three lanes of the unit.
 
 Clock tree of ``lrc_dl_rx``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -806,15 +817,18 @@ All runs below used the RTL of this version unless said otherwise.
   routing. After the clock tree step its worst setup slack was -906.0 ps, on
   the port path from ``arrival`` to ``arrival_stamp`` (-798.4 ps in
   synthesis). The sources now register ``arrival`` first.
+- ``lrc_dl_rx`` with the reset release timed (``LRC_PNR_ONLY=lrc_dl_rx
+  LRC_PNR_CORES=4 make pnr``): both blocks finished, in the table. The run
+  was stopped in the unit's synthesis, so the unit level has no result.
 - ``lrc_dl_rx``, two-level with ``lrc_dl_rx_frame`` and ``lrc_dl_rx_check``
   as blocks: did not finish and left no figures, and its work folder was not
   kept. With the three LCRC lanes in its own logic the unit level would have
   had about 55,000 cells (split above), and its netlist would have carried
   the parameter list of the frame's black box, which OpenROAD does not read.
 - ``lrc_dl_rx``, two-level with ``lrc_crc32_lane`` and ``lrc_dl_rx_frame`` as
-  blocks (``LRC_PNR_ONLY=lrc_dl_rx make pnr``), three times. Each run laid
-  out both blocks again, and they finished every time. The table has those
-  of the last run (23 and 28 minutes).
+  blocks (``LRC_PNR_ONLY=lrc_dl_rx make pnr``), three times on earlier
+  sources with ``rst_n`` false-pathed. Each run laid out both blocks again,
+  and they finished every time (23 and 28 minutes in the last one).
   The unit level failed three times: twice in the power grid step
   (PDN-0006 with the blocks routed up to M7, PDN-0351 with the flow's grids
   for blocks), and once in the clock tree step with the blocks' own grid on
