@@ -1112,17 +1112,17 @@ outstanding at the trigger.
      - -18
      - 2
    * - Quarantine limit
-     - -6
+     - -5
      - -18
-     - -3
+     - -2
    * - Surprise down
      - 1
      - -12
      - 4
    * - Write deadline
-     - 3
+     - 4
      - -10
-     - 6
+     - 7
    * - Posted progress timer
      - -1
      - -14
@@ -1130,19 +1130,19 @@ outstanding at the trigger.
    * - Timeout storm, 40 answers held on R
      - -5
      - -19
-     - 151
+     - 154
    * - Timeout storm, 40 answers on a slow R
      - -5
      - -19
-     - 142
+     - 145
    * - Quarantine limit, 40 answers held on R
      - -4
      - -17
-     - 144
+     - 147
    * - Quarantine limit, 40 answers on a slow R
      - -4
      - -17
-     - 135
+     - 138
 
 All figures are in cycles, and the target is at most 16 for the disable
 request. Storm and quarantine containment come before the timeout is due,
@@ -1250,11 +1250,11 @@ these changes, pinned to two cores with ``taskset`` (``nproc`` gives 2), with
 The same run on a later tree with the changes took 55.9 minutes: 1.5 for
 ``make lint`` and ``make elab`` side by side, 31.7 for ``make test`` (286
 passed, 3 expected failures), 2.0 for ``make formal`` and 20.5 for
-``make mutants``. On all eight cores, with synthesis runs of other work
-beside it, ``.ci/run`` of a later tree took 13.1 minutes: 1.0 for lint and
-elaboration, 7.4 for ``make test`` (297 passed, 3 expected failures), 0.1 for
-``make coverage``, 0.7 for ``make formal`` and 3.7 for ``make mutants`` (33
-of 34 killed, mutant 3 waived). That tree was not run on two cores.
+``make mutants``. On all eight cores, with a layout run beside it for its
+first minutes, ``.ci/run`` of the present tree took 16.4 minutes, 10.1 of
+them for ``make test`` (342 passed, 3 expected failures), and ``make
+mutants`` killed 33 of 34 with mutant 3 waived. An earlier tree took 13.1
+minutes beside synthesis runs. Neither tree was run on two cores.
 
 The changes were timed in CPU time (user plus system) on a machine shared
 with other work, where wall time does not repeat. On two busy cores the wall

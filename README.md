@@ -82,8 +82,8 @@ the flow's block abstraction (`doc/layout.rst`).
 ## Results
 
 Every figure below was measured by `make test` in one run of `.ci/run` on a
-clean clone (CI=true, empty HOME, the machine's eight cores with synthesis
-runs beside it), from the `MEASURE` lines that the named
+clean clone (CI=true, empty HOME, the machine's eight cores with a layout
+run beside it for the first minutes), from the `MEASURE` lines that the named
 top-level tests write to `build/measurements.txt`.
 
 | Figure | Result | Target | Test |
@@ -105,12 +105,12 @@ top-level tests write to `build/measurements.txt`.
 | Worst read answer past the programmed timeout in four mixed timeout storms | -1 cycle | at most 64 | `timeout_storm_s61` to `s64` (`test_top_timeout.py`) |
 | Worst read answer past the timeout behind a younger 4 KB burst, with and without containment, and behind interleaved 4 KB reads | -2 cycles | at most 64 | `younger_burst_*`, `timeout_storm_interleaved_*` |
 | Worst read answer past the timeout in six random answer stress runs (reads racing their expiry, held completions, RREADY stalls, containment) | -1 cycle | at most 64 | `answer_stress_s101` to `s106` (`test_top_answer.py`) |
-| Worst write answer past the timeout in the write deadline, posted credit and parked write tests | 15 cycles | at most 64 | `trigger_latency_write_deadline`, `dr15_*`, `write_deadline_*`, `parked_np_write_tags_quarantined` |
+| Worst write answer past the timeout, less the cycles in which the host held its W data back, in the write deadline, posted credit and parked write tests | 32 cycles | at most 64 | `trigger_latency_write_deadline`, `dr15_*`, `write_deadline_*`, `parked_np_write_tags_quarantined` |
 | Link up to DL_Active, root port and a device that waits for InitFC2 | 20 and 21 cycles | reported | `fc_init2_link_up_to_dl_active` (`test_top_link.py`) |
-| RTL lines and branches covered | 99.4 % and 98.1 %, 101 of 101 cover points | at least 90 % each, every cover point | `make coverage` |
+| RTL lines and branches covered | 99.3 % and 98.1 %, 101 of 101 cover points | at least 90 % each, every cover point | `make coverage` |
 | Mutants | 33 of 34 caught, mutant 3 waived (KI-19) | every one caught, at most two waived | `make mutants` |
-| `make test` (297 tests and 3 expected failures) | 7.4 minutes on eight cores | | `.ci/run` |
-| `.ci/run` (`make ci`) | 13.1 minutes on eight cores (lint and elaboration 1.0, `make test` 7.4, coverage 0.1, formal 0.7, `make mutants` 3.7) | aim of 30 minutes | `.ci/run` |
+| `make test` (342 tests and 3 expected failures) | 10.1 minutes on eight cores | | `.ci/run` |
+| `.ci/run` (`make ci`) | 16.4 minutes on eight cores | aim of 30 minutes | `.ci/run` |
 | `.ci/run` (`make ci`) on two cores, an earlier version with 286 tests | 55.9 minutes (lint and elaboration 1.5, `make test` 31.7, formal 2.0, `make mutants` 20.5) | aim of 30 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The expected failures are KI-11 and the two back-to-back release tests of
