@@ -23,6 +23,24 @@ ERROR_KINDS = ("BAD_TLP", "BAD_DLLP", "REPLAY_TIMEOUT", "REPLAY_ROLLOVER", "RECE
 
 
 # RAW BURSTS
+def open_command(interface, axi_id, command):
+    """Let the cocotbext-axi master wait for the response of a burst put on its channels by hand."""
+    interface.in_flight_operations += 1
+    interface._idle.clear()
+    interface.active_id[axi_id] += 1
+    interface.tag_context_manager.start_cmd(axi_id, command)
+
+
+def address_beat(channel, prefix, axi_id, address, beats, size, burst):
+    """An AW or AR beat with every field set, WRAP bursts included."""
+    beat = channel._transaction_obj()
+    fields = {"id": axi_id, "addr": address, "len": beats - 1, "size": size, "burst": burst, "lock": 0,
+              "cache": 0b0011, "prot": AxiProt.NONSECURE, "qos": 0, "region": 0, "user": 0}
+    for name, value in fields.items():
+        setattr(beat, prefix + name, value)
+    return beat
+
+
 class RawWrite:
     """One write burst whose AW and W beats the test offers when it likes.
 
@@ -51,29 +69,14 @@ class RawWrite:
             self.words.append(word)
             self.strobes.append(strobe)
 
-        write_if = tb.cpu.master.write_if
         self.event = Event()
-        write_if.in_flight_operations += 1
-        write_if._idle.clear()
-        write_if.active_id[axi_id] += 1
-        write_if.tag_context_manager.start_cmd(axi_id, AxiWriteRespCmd(
+        open_command(tb.cpu.master.write_if, axi_id, AxiWriteRespCmd(
             address, beats << size, size, beats, AxiProt.NONSECURE, [beats], self.event))
 
     async def send_address(self):
         channel = self.tb.cpu.master.write_if.aw_channel
-        aw = channel._transaction_obj()
-        aw.awid = self.axi_id
-        aw.awaddr = self.address
-        aw.awlen = self.beats - 1
-        aw.awsize = self.size
-        aw.awburst = self.burst
-        aw.awlock = 0
-        aw.awcache = 0b0011
-        aw.awprot = AxiProt.NONSECURE
-        aw.awqos = 0
-        aw.awregion = 0
-        aw.awuser = 0
-        await channel.send(aw)
+        await channel.send(address_beat(channel, "aw", self.axi_id, self.address, self.beats, self.size,
+                                        self.burst))
 
     async def send_data(self, first=0, count=None):
         channel = self.tb.cpu.master.write_if.w_channel
@@ -105,29 +108,14 @@ class RawRead:
         self.size = size
         self.beats = beats
         self.burst = burst
-        read_if = tb.cpu.master.read_if
         self.event = Event()
-        read_if.in_flight_operations += 1
-        read_if._idle.clear()
-        read_if.active_id[axi_id] += 1
-        read_if.tag_context_manager.start_cmd(axi_id, AxiReadRespCmd(
+        open_command(tb.cpu.master.read_if, axi_id, AxiReadRespCmd(
             address, beats << size, size, beats, AxiProt.NONSECURE, [beats], self.event))
 
     async def send_address(self):
         channel = self.tb.cpu.master.read_if.ar_channel
-        ar = channel._transaction_obj()
-        ar.arid = self.axi_id
-        ar.araddr = self.address
-        ar.arlen = self.beats - 1
-        ar.arsize = self.size
-        ar.arburst = self.burst
-        ar.arlock = 0
-        ar.arcache = 0b0011
-        ar.arprot = AxiProt.NONSECURE
-        ar.arqos = 0
-        ar.arregion = 0
-        ar.aruser = 0
-        await channel.send(ar)
+        await channel.send(address_beat(channel, "ar", self.axi_id, self.address, self.beats, self.size,
+                                        self.burst))
 
     async def done(self):
         await self.event.wait()
