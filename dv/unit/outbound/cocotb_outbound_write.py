@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotbext.axi.axi_channels import AxiAWTransaction, AxiWTransaction
 
-from unit.outbound.outbound_env import OKAY, SLVERR, Tb, beat_addresses, leave_drain
+from unit.outbound.outbound_env import OKAY, SLVERR, Tb, beat_addresses, leave_drain, raise_drain
 
 MEM32 = 0x4000_0000
 TARGET32 = 0x8000_0000
@@ -187,16 +187,7 @@ async def test_late_w_data(dut):
             tb.check(paused >= late - 2, f"{beats_count} beats: {paused} paused cycles for a {late}-cycle delay")
             tb.check(deadline <= stalled <= deadline + 4,
                      f"{beats_count} beats: stall {stalled - deadline} cycles after the deadline")
-        # containment as lrc_err would raise it
-        await tb.cycles(16)
-        for queue in list(tb.expected_b.values()):
-            for write in queue:
-                write["resp"] = SLVERR
-        for write in tb.write_queue:
-            write["resp"] = SLVERR
-        tb.model.drain = True
-        tb.reference.clear()
-        dut.drain_drain.value = 1
+        await raise_drain(tb)
         await tb.drain_all(2 * TIMEOUT)
         answer = tb.b_log[-1]
         tb.check(answer["resp"] == SLVERR, f"{beats_count} beats: B resp {answer['resp']}")

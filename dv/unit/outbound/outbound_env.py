@@ -987,6 +987,12 @@ async def contain_at_stall(tb, limit):
             break
     else:
         return None
+    await raise_drain(tb)
+    return stalled
+
+
+async def raise_drain(tb):
+    """Drain 16 cycles on, as lrc_err may at the latest, with every B not yet given expected SLVERR."""
     await tb.cycles(16)
     for queue in list(tb.expected_b.values()):
         for write in queue:
@@ -995,8 +1001,7 @@ async def contain_at_stall(tb, limit):
         write["resp"] = SLVERR
     tb.model.drain = True
     tb.reference.clear()
-    dut.drain_drain.value = 1
-    return stalled
+    tb.dut.drain_drain.value = 1
 
 
 async def leave_drain(tb):
