@@ -146,20 +146,20 @@ utilization of 40 %.
      - fixed
      - about 2,860
    * - ``lrc_dl_rx``
-     - 3,631
+     - 3,632
      - from utilization
      - 40 %
      - see Results
    * - ``lrc_crc32_lane`` (block)
-     - 578
-     - 73.1 × 73.1
+     - 579
+     - 72.7 × 72.7
      - 40 %
-     - 2,984
+     - about 2,970
    * - ``lrc_dl_rx_frame`` (block)
-     - 1,902
-     - 66.9 × 66.9
+     - 1,903
+     - 67.1 × 67.1
      - 40 %
-     - 2,724
+     - about 2,730
 
 - Placement density is 0.50 for every unit. The pin-sized dies leave the
   small units at 10 to 15 % utilization, so their cells sit in the middle of
@@ -260,6 +260,8 @@ alone with ``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0``, which
 keeps every submodule (67,520 cells in all, against 63,056 flat in
 ``make synth``). The three LCRC lanes alone come to about 42,000 cells, so no
 split that keeps them in the unit's own logic stays under 30,000 cells.
+The cells and areas were counted before the lanes and the frame stage gained
+their abandon input, and the port bits are those of this version.
 
 .. list-table::
    :header-rows: 1
@@ -274,13 +276,13 @@ split that keeps them in the unit's own logic stays under 30,000 cells.
      - 3
      - 13,975 to 14,043
      - 2,005.7 to 2,014.6
-     - 578
+     - 579
      - block
    * - ``lrc_dl_rx_frame``
      - 1
      - 12,120
      - 1,686.6
-     - 1,902
+     - 1,903
      - block
    * - ``lrc_rx_lookup``
      - 1
@@ -304,14 +306,14 @@ split that keeps them in the unit's own logic stays under 30,000 cells.
      - 1
      - 199
      - 19.9
-     - 3,631 (unit ports)
+     - 3,632 (unit ports)
      - unit
 
 With both blocks as black boxes the flow's synthesis of the unit gives
 9,371 cells and 1,201.1 µm² of its own logic. ``lrc_dl_rx_check`` and
 ``lrc_dl_rx_dllp`` are small enough to stay in it, which saves two block
-runs. Both blocks take a core at 40 % utilization, which leaves them 2,984
-and 2,724 pin positions for 578 and 1,902 port bits. No block's pins
+runs. Both blocks take a core at 40 % utilization, which leaves them about 2,970
+and 2,730 pin positions for 579 and 1,903 port bits. No block's pins
 are placed to face the unit's logic.
 
 Split of ``lrc_tx_tl``
@@ -398,7 +400,7 @@ all). The cells of a part include its submodules.
      - block
    * - ``lrc_crc32_lane``, two instances
      - 13,742 and 14,309
-     - 578
+     - 579
      - block
    * - ``lrc_dl_tx_replay``
      - 8,424
