@@ -1155,6 +1155,12 @@ Python model of the rules above.
      - the predecessor given at acceptance, with the tail of the same ID leaving in that cycle, against a model of the per-ID lists
    * - ``test_copy_for_reused_tag``
      - an old copy of a piece released after its tag was freed and taken by a read of the same shape (expected failure)
+   * - ``test_ring_behind_own_record``
+     - seven 4 KB reads and a 2 KB read to a device that answers 2,000 cycles late hold all read tags but eight, and a 4 KB read on another ID takes those eight from a fast target, so its completions arrive first. Timeout 10,000, every read OKAY with data and no timeout report (expected failure)
+   * - ``test_ring_behind_own_record_reduced`` (``LRC_FORMAL_CONFIG``)
+     - reads answered 1,500 cycles late reserve one tag more than lets a 4 KB read on another ID take its last piece below the offer limit, with every count taken from the configuration. Timeout 8,000, every read OKAY with data (expected failure). The test fails at once when the configuration cannot carry a 4 KB read
+   * - ``test_records_behind_late_tag``
+     - a 256-byte read whose second tag is answered 8,000 cycles late, then 1,200 one-beat 4-byte reads on another ID answered within 40 cycles, more than the 1,024 completion records. Every read OKAY with data and no assertion (expected failure)
    * - ``test_expiry_behind_queue_sent``
      - 40 completed reads wait behind RREADY low while eight reads to a dead device, sent, reach their deadlines. Each timeout is reported by its AR plus the timeout, and the k-th tag is quarantined by the k-th due time. Then every answer is checked and the late completions end the quarantine
    * - ``test_expiry_behind_queue_unsent``
