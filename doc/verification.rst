@@ -560,6 +560,44 @@ coverage notes describe.
        must be used again
      - none
      - where requests meet
+   * - ``partial_read_at_deadline``
+     - Timeout 3,000 and STORM_THRESHOLD 0. Reads of 4 KB, 2 KB and 512
+       bytes on IDs 0 to 3, 200 cycles apart, to a range the device never
+       answers, hold all but 24 or 4 of the 248 read tags. A 4 KB read on ID
+       8 to a range that the device answers at once then takes the rest and
+       waits for more tags until its expiry. Every read gets SLVERR with all-ones within its AR plus
+       timeout plus 64. CPL_TIMEOUT must be clear just before the earliest
+       expiry that the read answer model allows and set 16 cycles after the
+       AR plus the timeout, so each read is reported once and in its own
+       window. No MRd of the 4 KB read may leave after its answer. The late
+       completions, sent once every read is answered, set UNEXPECTED_CPL.
+       Eight 4 KB reads then hold all 248 read tags at once, each tag seen,
+       and return the device's bytes
+     - none
+     - answer bound, completion timeout
+   * - ``partial_read_deadline_sweep``
+     - As ``partial_read_at_deadline``, with the 4 KB read's own MRds
+       answered 40, 12 or 4 cycles before its expiry (its AR plus the timeout
+       less 72), at it, or 4, 12 or 40 cycles after it, each with 24 and with
+       4 tags left. The 4 KB read gets SLVERR on every beat each time
+     - none
+     - answer bound, completion timeout
+   * - ``partial_read_deadline_sweep_rready``
+     - As ``partial_read_deadline_sweep`` at 12 cycles before the expiry, at
+       it and 12 cycles after it, with RREADY low 40 % of cycles. The bound
+       leaves out the cycles with RREADY low
+     - none
+     - answer bound, completion timeout
+   * - ``partial_read_freed_before_deadline``
+     - As ``partial_read_at_deadline``, with the dead reads answered after
+       their own timeouts but before the 4 KB read's expiry. Each gets its
+       completions 20 cycles after its AR plus the timeout, with 25 and with
+       24 tags left, and in a third round all of them arrive in one train
+       that starts 850 cycles before that expiry. The 4 KB read can then take
+       its remaining tags, and it must return the device's bytes with OKAY
+       and no timeout report
+     - none
+     - answer bound, completion timeout
    * - ``release_held_at_containment``
      - Four 512-byte reads on IDs 0 to 3, answered in 64-byte completions taken
        in turn, with RREADY low half the time. Read 0 and half of read 1 are
