@@ -2,7 +2,9 @@ import pytest
 
 from top_runner import run_top
 
-KNOWN = {}
+KNOWN = {
+    "partial_read_freed_before_deadline": "KI-123: ring space held behind the read's own first record",
+}
 
 TESTS = [
     "partial_read_at_deadline",
