@@ -24,8 +24,9 @@ package lrc_pkg;
   // ===========================================================================
   // CONFIGURATION
   // ===========================================================================
-  // Sizes below are the product's. The formal configuration shrinks the
-  // tables so that proofs close; widths of header fields never change.
+  // Sizes below are the product's. The formal configuration shrinks every
+  // table that the configuration rules leave free, and header field widths
+  // never change.
   typedef struct packed {
     int unsigned axi_id_bits;        // width of AXI ID on both AXI ports
     int unsigned num_tags;           // outbound non-posted tags
@@ -62,23 +63,63 @@ package lrc_pkg;
       ido_entries: 8
   };
 
+  // Tags, completion ring and completion queue are the smallest that the
+  // configuration rules allow, with the tag count a power of two.
   localparam lrc_config_t LRC_FORMAL_CONFIG = '{
       axi_id_bits: 2,
-      num_tags: 8,
+      num_tags: 64,
       np_write_tags: 2,
       np_write_park: 2,
-      cpl_ring_bytes: 1024,
+      cpl_ring_bytes: 8192,
       posted_ring_bytes: 1024,
       replay_bytes: 1024,
       replay_entries: 16,
       read_slots: 4,
       p_hdr_depth: 8,
       np_hdr_depth: 8,
-      cpl_hdr_depth: 8,
+      cpl_hdr_depth: 128,
       tx_p_data_bytes: 256,
       tx_hdr_depth: 4,
       ido_entries: 2
   };
+
+  // ===========================================================================
+  // CONFIGURATION RULES
+  // ===========================================================================
+  // A read ticket is answered only once all its pieces are taken and complete,
+  // and R bursts do not interleave, so every configuration must carry the
+  // largest read on its own: a 4 KB INCR burst, one piece per 128-byte block.
+  localparam int unsigned MAX_READ_PIECES = 32;
+  localparam int unsigned PIECE_DW = 32;  // one 128-byte block
+  localparam int unsigned RESERVE_MARGIN_DW = 2 * PIECE_DW;  // ring DWs kept back for two takes in flight
+
+  function automatic int unsigned cfg_read_tags(input lrc_config_t cfg);
+    return cfg.num_tags - cfg.np_write_tags;
+  endfunction
+
+  // one read tag per piece
+  function automatic bit cfg_read_tags_ok(input lrc_config_t cfg);
+    return cfg.num_tags >= cfg.np_write_tags + MAX_READ_PIECES;
+  endfunction
+
+  // The last piece is offered only while at most ring DWs less the margin are
+  // reserved. Non-posted reads reserve one DW each and are never held back, so
+  // they count against the same room.
+  function automatic bit cfg_cpl_ring_ok(input lrc_config_t cfg);
+    return cfg.cpl_ring_bytes / 4 >=
+        (MAX_READ_PIECES - 1) * PIECE_DW + cfg.np_write_tags + RESERVE_MARGIN_DW;
+  endfunction
+
+  // At the 64-byte RCB a piece draws two completions at most, and a
+  // non-posted request one.
+  function automatic int unsigned cfg_cpl_draw(input lrc_config_t cfg);
+    return 2 * cfg_read_tags(cfg) + cfg.np_write_tags;
+  endfunction
+
+  // written without the subtraction, so a tag count below the rule cannot wrap
+  function automatic bit cfg_cpl_queue_ok(input lrc_config_t cfg);
+    return cfg.cpl_hdr_depth + cfg.np_write_tags >= 2 * cfg.num_tags;
+  endfunction
 
   // ===========================================================================
   // TLP HEADER

@@ -40,6 +40,23 @@ module lrc_top
 );
 
   // ===========================================================================
+  // CONFIGURATION CHECKS
+  // ===========================================================================
+  localparam int unsigned CPL_DRAW = cfg_cpl_draw(CFG);
+
+  if (!cfg_read_tags_ok(CFG)) begin : g_read_tags_check
+    $fatal(1, "lrc_top: %0d read tags, a 4 KB read takes %0d", cfg_read_tags(CFG), MAX_READ_PIECES);
+  end
+
+  if (!cfg_cpl_ring_ok(CFG)) begin : g_cpl_ring_check
+    $fatal(1, "lrc_top: %0d-byte completion ring, too small for a 4 KB read", CFG.cpl_ring_bytes);
+  end
+
+  if (!cfg_cpl_queue_ok(CFG)) begin : g_cpl_queue_check
+    $fatal(1, "lrc_top: %0d completion queue entries, tags draw %0d", CFG.cpl_hdr_depth, CPL_DRAW);
+  end
+
+  // ===========================================================================
   // RESET
   // ===========================================================================
   logic core_rst_n;
