@@ -11,7 +11,19 @@ module lrc_tag_table_formal
     input logic [CHOICE_BITS-1:0] choice
 );
 
-  localparam lrc_config_t CFG = LRC_FORMAL_CONFIG;
+  // The configuration rules bind the whole root port, not the table alone,
+  // so the proof keeps a table of 8 tags and a 1 KB ring.
+  function automatic lrc_config_t table_config();
+    lrc_config_t cfg;
+    cfg                = LRC_FORMAL_CONFIG;
+    cfg.num_tags       = 8;
+    cfg.np_write_tags  = 2;
+    cfg.cpl_ring_bytes = 1024;
+    cfg.cpl_hdr_depth  = 8;
+    return cfg;
+  endfunction
+
+  localparam lrc_config_t CFG = table_config();
   localparam int unsigned NUM_TAGS = CFG.num_tags;
   localparam int unsigned READ_TAGS = NUM_TAGS - CFG.np_write_tags;
   localparam int unsigned TAG_INDEX_BITS = $clog2(NUM_TAGS);

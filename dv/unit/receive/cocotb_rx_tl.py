@@ -30,10 +30,9 @@ class RxBench:
         self.rng = rng
         self.config = REDUCED_CONFIG if int(dut.REDUCED.value) else DEFAULT_CONFIG
         self.initial = advertised_credits(self.config)
-        # both rings have the same size in each configuration, and a ring position wraps at twice it
-        assert self.config.posted_ring_bytes == self.config.cpl_ring_bytes
-        self.ring_dws = self.config.posted_ring_bytes // 4
-        self.ptr_mask = 2 * self.ring_dws - 1
+        # a ring position wraps at twice its ring
+        self.ring_dws = {"posted": self.config.posted_ring_bytes // 4, "cpl": self.config.cpl_ring_bytes // 4}
+        self.ptr_mask = {kind: 2 * dws - 1 for kind, dws in self.ring_dws.items()}
         self.expected_tags = set(expected_tags)
         self.ready_p = {"write": write_ready_p, "read": read_ready_p, "cpl": cpl_ready_p,
                         "reject": reject_ready_p}
@@ -192,7 +191,7 @@ class RxBench:
                     assert job[2] == self.next_posted_pos, \
                         f"write at ring {job[2]:#x}, expected {self.next_posted_pos:#x} ({job}) " \
                         f"after {[(hex(a), n, hex(r)) for a, n, r, _, _ in self.all_jobs[-4:]]}"
-                self.next_posted_pos = (job[2] + job[1]) & self.ptr_mask
+                self.next_posted_pos = (job[2] + job[1]) & self.ptr_mask["posted"]
                 self.posted_jobs.append(job)
                 self.all_jobs.append(job)
                 self.events.append((self.cycle, "write", job[0]))
@@ -236,7 +235,8 @@ class RxBench:
         dut = self.dut
         prefix = "posted" if kind == "posted" else "cpl"
         dws = []
-        index = ring_pos % self.ring_dws
+        ring_dws = self.ring_dws[kind]
+        index = ring_pos % ring_dws
         remaining = length
         while remaining:
             line = index // 16
@@ -264,7 +264,7 @@ class RxBench:
             take = min(remaining, 16 - index % 16)
             for offset in range(take):
                 dws.append((data >> (32 * (index % 16 + offset))) & 0xFFFFFFFF)
-            index = (index + take) % self.ring_dws
+            index = (index + take) % ring_dws
             remaining -= take
             await RisingEdge(dut.clk)
         return dws
@@ -280,7 +280,7 @@ class RxBench:
                 address, length, ring_pos, no_write, msi = jobs.popleft()
                 payload = [] if no_write else await self.read_lines(kind, ring_pos, length)
                 self.got["writes"].append((address, length, payload, no_write, msi))
-                self.posted_free = (ring_pos + length) & self.ptr_mask
+                self.posted_free = (ring_pos + length) & self.ptr_mask["posted"]
                 await FallingEdge(dut.clk)
                 dut.posted_free_ptr.value = self.posted_free
                 self.retire_due.append(self.cycle + self.rng.randint(1, 8))
@@ -289,7 +289,7 @@ class RxBench:
                 payload = await self.read_lines(kind, ring_pos, length) if length else []
                 self.got["cpls"].append((tag, payload, ep))
                 if length:
-                    self.cpl_free = (ring_pos + length) & self.ptr_mask
+                    self.cpl_free = (ring_pos + length) & self.ptr_mask["cpl"]
                     await FallingEdge(dut.clk)
                     dut.cpl_free_ptr.value = self.cpl_free
 

@@ -34,7 +34,7 @@ class Config:
 
 
 DEFAULT_CONFIG = Config(posted_ring_bytes=32768, cpl_ring_bytes=32768, p_hdr_depth=128, np_hdr_depth=128)
-REDUCED_CONFIG = Config(posted_ring_bytes=1024, cpl_ring_bytes=1024, p_hdr_depth=8, np_hdr_depth=8)
+REDUCED_CONFIG = Config(posted_ring_bytes=1024, cpl_ring_bytes=8192, p_hdr_depth=8, np_hdr_depth=8)
 
 
 def advertised_credits(config):
