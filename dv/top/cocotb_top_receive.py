@@ -381,17 +381,22 @@ async def reduced_device_writes(dut):
 
 @cocotb.test()
 async def reduced_cpu_reads(dut):
-    """Forty 64-byte CPU reads of window 0, one at a time, data from the device."""
-    tb, _ = reduced_testbench(dut, 53)
+    """Forty CPU reads of window 0, one at a time, 64 bytes and 1 KB in turn, data from the device.
+    Together they go round the completion ring more than twice."""
+    tb, config = reduced_testbench(dut, 53)
     await tb.bring_up()
     count = 40
-    tb.set_device_bytes(BAR0_PCIE, fill(53, count * LINE))
+    sizes = [LINE if index % 2 == 0 else 1024 for index in range(count)]
+    assert sum(sizes) > 2 * config["cpl_ring_bytes"], "the reads do not go round the completion ring"
+    tb.set_device_bytes(BAR0_PCIE, fill(53, sum(sizes)))
     errors = []
-    for index in range(count):
-        result = await tb.within(tb.cpu.read(MEM_WINDOW + LINE * index, LINE, axi_id=index % REDUCED_AXI_IDS),
+    offset = 0
+    for index, size in enumerate(sizes):
+        result = await tb.within(tb.cpu.read(MEM_WINDOW + offset, size, axi_id=index % REDUCED_AXI_IDS),
                                  20000, f"CPU read {index}")
-        if result.resp != 0 or bytes(result.data) != tb.device_bytes(BAR0_PCIE + LINE * index, LINE):
+        if result.resp != 0 or bytes(result.data) != tb.device_bytes(BAR0_PCIE + offset, size):
             errors.append(f"CPU read {index}: resp {int(result.resp)}, data differs from the device")
+        offset += size
     errors += tb.final_errors()
     assert not errors, "\n".join(errors[:16])
 
