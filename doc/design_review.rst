@@ -12,7 +12,8 @@ that their tests found, are DR-38 to DR-44. The review of the rebuilt read
 answer path, read before its parts were built, is DR-45 to DR-50, and DR-51
 to DR-53 were found while they were built. DR-54 to DR-65 were found at the
 block's ports by directed tests against the base specification, the AXI4
-specification and the register map, and while they were mended. The table keeps each fault, its severity, the fix
+specification and the register map, and while they were mended. DR-66 and
+DR-67 were found in the reduced configuration. The table keeps each fault, its severity, the fix
 now in the specification, and the test or run that covers it. A row whose
 covering test does not exist yet says so.
 
@@ -668,3 +669,33 @@ covering test does not exist yet says so.
      - medium
      - The entry holds every NP data credit of its request.
      - ``test_wide_atomic_credits`` (``dv/unit/receive``)
+   * - DR-66
+     - ``LRC_FORMAL_CONFIG`` has 6 read tags and an 8-entry completion
+       queue. Six CPU reads of 128 bytes leave while an earlier device MWr
+       waits for its B, and the device answers each with two completions
+       split at the 64-byte RCB. Every completion waits behind the MWr, and
+       the twelfth overflows the queue, although completions are advertised
+       infinite. Nothing derived the queue depth from the tags.
+     - high
+     - ``cpl_hdr_depth`` must be at least twice the read tags plus the
+       non-posted tags, and ``lrc_top`` stops elaboration otherwise.
+       ``LRC_FORMAL_CONFIG`` has 128 entries for its 126 completions.
+     - ``test_config_rules_slang``, ``test_config_rules_verilator``
+       (``dv/top/test_config_rules.py``). The top-level test of the failing
+       case on the ``LRC_FORMAL_CONFIG`` build does not exist yet
+   * - DR-67
+     - With ``LRC_FORMAL_CONFIG`` (6 read tags, 1 KB completion ring) a CPU
+       read of 13 beats of 64 bytes takes all six read tags, which complete
+       and wait for a seventh piece that only the read's own answer can
+       free. No R beat leaves, and at the read's timeout an assertion of
+       ``lrc_tag_order`` fails. Any configuration with fewer read tags or
+       less ring than one 4 KB read has this deadlock.
+     - high
+     - Every configuration must have 32 read tags and a completion ring in
+       which the last piece of a 4 KB read is still offered with the other
+       31 and every non-posted read reserved. ``lrc_top`` stops elaboration
+       otherwise. ``LRC_FORMAL_CONFIG`` has 62 read tags and an 8 KB ring.
+     - ``test_config_rules_slang``, ``test_config_rules_verilator``
+       (``dv/top/test_config_rules.py``); ``test_reduced_ring_lines``
+       (``dv/unit/outbound``). The top-level test of the failing case on the
+       ``LRC_FORMAL_CONFIG`` build does not exist yet

@@ -25,6 +25,12 @@ Sizes
 Tables use ``LRC_FORMAL_CONFIG`` or the unit's own parameters. Header field
 widths never shrink, so posted numbers stay 12 bits and tags 10 bits.
 
+The ``lrc_tag_table`` harness takes a copy of ``LRC_FORMAL_CONFIG`` with 8
+tags and a 1 KB completion ring. The configuration rules of the
+specification bind ``lrc_top`` as a whole, not the table, and with the 64
+tags of ``LRC_FORMAL_CONFIG`` the ``send_at_timeout`` task did not finish
+within its time-out.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 30 52
@@ -47,7 +53,7 @@ widths never shrink, so posted numbers stay 12 bits and tags 10 bits.
        the head in that cycle with ``cpl_head_late`` and a stale stamp),
        ``lrc_axi_in`` (in-order retirement) and the read and completion ports
    * - ``lrc_tag_table``
-     - ``LRC_FORMAL_CONFIG`` (8 tags, 6 read and 2 non-posted)
+     - 8 tags (6 read and 2 non-posted), 1 KB completion ring
      - stands in for ``lrc_axi_out``, ``lrc_tx_tl``, the receive side and the
        answer engines, completions with a status other than SC, drain and
        link reset as ``lrc_err`` drives them

@@ -103,7 +103,8 @@ Configuration
 -------------
 
 ``lrc_top`` takes one configuration struct. The default is
-``LRC_DEFAULT_CONFIG``. ``LRC_FORMAL_CONFIG`` shrinks the tables for proofs and
+``LRC_DEFAULT_CONFIG``. ``LRC_FORMAL_CONFIG`` is the smallest build that we
+ship and lint. It shrinks every size that the rules below leave free and
 never changes a header field's width.
 
 .. list-table::
@@ -111,47 +112,86 @@ never changes a header field's width.
 
    * - Field
      - Default
+     - Formal
      - Meaning
    * - ``axi_id_bits``
      - 8
+     - 2
      - AXI ID width on both AXI ports
    * - ``num_tags``
      - 256
+     - 64
      - Outbound non-posted tags
    * - ``np_write_tags``
      - 8
+     - 2
      - Tags held back for I/O and configuration writes
    * - ``np_write_park``
      - 8
+     - 2
      - Non-posted writes parked in ``lrc_axi_out``
    * - ``cpl_ring_bytes``
      - 32768
+     - 8192
      - Completion ring
    * - ``posted_ring_bytes``
      - 32768
+     - 1024
      - Posted ring
    * - ``replay_bytes``
      - 32768
+     - 1024
      - Replay buffer
    * - ``replay_entries``
      - 2048
+     - 16
      - Replay index. At most ``replay_entries - 1`` TLPs are unacknowledged,
        which is the base specification's Tx SEQ stall
    * - ``read_slots``
      - 128
+     - 4
      - 256-byte slots of the read buffer
    * - ``p_hdr_depth``, ``np_hdr_depth``, ``cpl_hdr_depth``
      - 128, 128, 512
+     - 8, 8, 128
      - Receive header queues
    * - ``tx_p_data_bytes``
      - 4096
+     - 256
      - Transmit posted data FIFO
    * - ``tx_hdr_depth``
      - 32
+     - 4
      - Transmit header queue per class
    * - ``ido_entries``
      - 8
+     - 2
      - Requester ID table of ``lrc_order``
+
+A CPU read is answered only once every piece of it holds a tag and every tag
+is complete, and R bursts are not interleaved. Every configuration must
+therefore carry the largest read by itself. That read is a 4 KB INCR burst,
+which ``lrc_axi_out`` cuts into 32 pieces of at most 32 DWs, one per
+128-byte block. Completions are advertised infinite (see Flow control), so
+the receive side must also hold every completion that the tags can draw.
+``lrc_pkg`` derives three rules from the struct, and ``lrc_top`` stops
+elaboration with ``$fatal`` when one is broken:
+
+- There are at least 32 read tags (``num_tags`` less ``np_write_tags``).
+- The completion ring holds at least 1,056 DWs plus one DW per non-posted
+  tag. ``lrc_tag_tracker`` offers a read tag only while no more than the
+  ring size less 64 DWs is reserved, and a non-posted read reserves its one
+  DW without that limit. The 32nd piece of a 4 KB read is thus still offered
+  while its 31 other pieces and every non-posted read are reserved.
+- ``cpl_hdr_depth`` is at least twice the read tags plus the non-posted
+  tags. A piece lies in one 128-byte block, so at the 64-byte read completion
+  boundary it draws at most two completions, and a non-posted request draws
+  one.
+
+The default configuration holds 504 completions in 512 queue entries.
+``LRC_FORMAL_CONFIG`` has 62 read tags, a ring of 2,048 DWs and 128 queue
+entries for 126 completions. Its tag count stays a power of two, because a
+completion lookup takes the tag number from the low bits of the wire tag.
 
 Latency budgets
 ---------------

@@ -726,10 +726,21 @@ coverage notes describe.
      - The top level built with ``LRC_FORMAL_CONFIG``. InitFC credits fit the
        header queues and the posted ring, 60 device reads of 256 bytes and
        200 device writes of 4 bytes within the advertised credits are each
-       handled once and in order, and forty 64-byte CPU reads return the
-       device's data, with no assertion
+       handled once and in order, and forty CPU reads of 64 bytes and 1 KB
+       in turn, which go round the completion ring more than twice, return
+       the device's data, with no assertion
      - none
      - DR-62, configuration
+   * - ``test_config_rules_slang``, ``test_config_rules_verilator``
+       (``dv/top/test_config_rules.py``)
+     - ``lrc_top`` elaborated through ``lrc_config_rules_tb`` with
+       ``LRC_FORMAL_CONFIG``, then with one size rule broken at a time (30
+       read tags, a 4 KB completion ring, a 64-entry completion queue) and
+       with the old sizes of 8 tags, a 1 KB ring and 8 queue entries. slang
+       passes the first and stops on every other with exactly the message of
+       each broken rule, and Verilator stops on the old sizes with all three
+     - none
+     - DR-66, DR-67, configuration
    * - ``link_down_mid_tlp``, ``link_down_cut_first_beat``,
        ``link_down_cut_middle_beat``, ``link_down_cut_before_last_beat``
      - Surprise down while a 256-byte device write is on ``link_rx``, cut

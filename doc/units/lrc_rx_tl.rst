@@ -294,7 +294,7 @@ Queues
 
 The depths are fields of ``CFG``. The default configuration has 128 entries
 in every queue but the completion queue, which has 512, and the reduced
-configuration has 8 in each.
+configuration has 8 in each but the completion queue, which has 128.
 
 Each queue takes two pushes a cycle. It keeps a four-entry flop front that
 holds the head and two register file banks (``lrc_regfile``, with SECDED from

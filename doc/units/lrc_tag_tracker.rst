@@ -233,7 +233,7 @@ Releases and CRS
 A release records the ring position of the first payload DW, less the DW offset
 of the completion inside its block, so the read engine finds every DW of a tag
 with one add. Positions are DW indexes inside the configured ring (13 bits for
-the 32 KB ring, 8 bits for the 1 KB ring of ``LRC_FORMAL_CONFIG``), so every
+the 32 KB ring, 11 bits for the 8 KB ring of ``LRC_FORMAL_CONFIG``), so every
 sum wraps at the ring size and a line number never carries bits above the
 ring's own lines. The release of data must follow the previous one in the ring
 (this is asserted). A CRS completion of a configuration request whose tag has
@@ -1192,7 +1192,7 @@ Python model of the rules above.
    * - ``test_timeout_ceiling``, ``test_timeout_default``
      - reads and writes at the 7FFF_FFFFh timeout ceiling, and at the default for a zero setting. Every read OKAY with data, no timeout report, no quarantine
    * - ``test_reduced_ring_lines`` (``LRC_FORMAL_CONFIG``)
-     - forty 64-byte reads one at a time, then forty reads of up to four beats, around the 1 KB completion ring. Every answer OKAY with data and every ring read line inside the ring
+     - sixteen reads one at a time, 4 KB reads of 32 pieces and unaligned one-beat reads in turn, four times around the 8 KB completion ring, then forty reads of up to four beats together. Every answer OKAY with data and every ring read line inside the ring
    * - ``test_take_during_walk``
      - ten 4 KB reads to a device that answers after three timeouts, so read tags and ring space run out and the last reads are walked while lrc_axi_out finishes them with phantom pieces, which are taken into the walked slot. Every read SLVERR with one report, and no tag left once the late completions end the quarantine
 
