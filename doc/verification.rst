@@ -730,6 +730,50 @@ coverage notes describe.
        device's data, with no assertion
      - none
      - DR-62, configuration
+   * - ``reduced_cpl_queue_six_reads``
+     - ``LRC_FORMAL_CONFIG``. A 64-byte device write whose B the host gives
+       1,500 cycles after its AW, and 20 cycles later six 128-byte reads
+       (LEN 1, SIZE 6) on IDs 0 to 3 at 128-byte-aligned addresses. The
+       device answers each MRd 100 cycles later in two completions split at
+       the 64-byte RCB, so all twelve wait behind the write. Every read
+       returns the device's bytes with OKAY after the write's B, each MRd
+       covers one 128-byte block exactly once, and no assertion fires
+     - none
+     - configuration, ordering
+   * - ``reduced_cpl_queue_every_read_tag``
+     - As ``reduced_cpl_queue_six_reads`` with as many reads as the
+       configuration has read tags (``num_tags`` less ``np_write_tags``), at
+       least six, so that two completions of every read tag wait at once
+     - none
+     - configuration, ordering
+   * - ``reduced_read_thirteen_beats``
+     - ``LRC_FORMAL_CONFIG``, CPL_TIMEOUT 20,000. One 832-byte read (LEN 12,
+       SIZE 6) on ID 0 whose MRds the device answers at once. Seven MRds
+       leave (six of 128 bytes and one of 64), and the read returns the
+       device's bytes with OKAY and no assertion
+     - none
+     - configuration, completion timeout
+   * - ``reduced_read_4kb``
+     - As ``reduced_read_thirteen_beats`` with a 4 KB read (LEN 63), which
+       takes 32 MRds of 128 bytes
+     - none
+     - configuration, completion timeout
+   * - ``reduced_read_thirteen_beats_slow_device``
+     - As ``reduced_read_thirteen_beats`` with every MRd answered 2,000
+       cycles after it reaches the device
+     - none
+     - configuration, completion timeout
+   * - ``reduced_4kb_reads_every_id``
+     - ``LRC_FORMAL_CONFIG``, CPL_TIMEOUT 20,000. The host holds the B of a
+       device write while a 4 KB read on each of the four AXI IDs issues
+       MRds, which the device answers 100 cycles later in completions split
+       at the 64-byte RCB. The B is released only once the device has
+       answered as many MRds as the read tags and completion ring allow
+       and no further MRd comes, and no read may have been answered before.
+       Every read then returns the device's bytes with OKAY after the B,
+       every 128-byte block is read exactly once, and no assertion fires
+     - none
+     - configuration, ordering
    * - ``link_down_mid_tlp``, ``link_down_cut_first_beat``,
        ``link_down_cut_middle_beat``, ``link_down_cut_before_last_beat``
      - Surprise down while a 256-byte device write is on ``link_rx``, cut
