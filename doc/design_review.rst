@@ -680,9 +680,10 @@ covering test does not exist yet says so.
      - ``cpl_hdr_depth`` must be at least twice the read tags plus the
        non-posted tags, and ``lrc_top`` stops elaboration otherwise.
        ``LRC_FORMAL_CONFIG`` has 128 entries for its 126 completions.
-     - ``test_config_rules_slang``, ``test_config_rules_verilator``
-       (``dv/top/test_config_rules.py``). The top-level test of the failing
-       case on the ``LRC_FORMAL_CONFIG`` build does not exist yet
+     - ``reduced_cpl_queue_six_reads``, ``reduced_cpl_queue_every_read_tag``,
+       ``reduced_4kb_reads_every_id`` (``dv/top/test_top_reduced.py``);
+       ``test_config_rules_slang``, ``test_config_rules_verilator``
+       (``dv/top/test_config_rules.py``)
    * - DR-67
      - With ``LRC_FORMAL_CONFIG`` (6 read tags, 1 KB completion ring) a CPU
        read of 13 beats of 64 bytes takes all six read tags, which complete
@@ -695,7 +696,8 @@ covering test does not exist yet says so.
        which the last piece of a 4 KB read is still offered with the other
        31 and every non-posted read reserved. ``lrc_top`` stops elaboration
        otherwise. ``LRC_FORMAL_CONFIG`` has 62 read tags and an 8 KB ring.
-     - ``test_config_rules_slang``, ``test_config_rules_verilator``
-       (``dv/top/test_config_rules.py``); ``test_reduced_ring_lines``
-       (``dv/unit/outbound``). The top-level test of the failing case on the
-       ``LRC_FORMAL_CONFIG`` build does not exist yet
+     - ``reduced_read_thirteen_beats``, ``reduced_read_4kb``,
+       ``reduced_read_thirteen_beats_slow_device``
+       (``dv/top/test_top_reduced.py``); ``test_config_rules_slang``,
+       ``test_config_rules_verilator`` (``dv/top/test_config_rules.py``);
+       ``test_reduced_ring_lines`` (``dv/unit/outbound``)
