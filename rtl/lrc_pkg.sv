@@ -116,6 +116,11 @@ package lrc_pkg;
     return 2 * cfg_read_tags(cfg) + cfg.np_write_tags;
   endfunction
 
+  // the tag flags are indexed by the low bits of the wire tag
+  function automatic bit cfg_num_tags_ok(input lrc_config_t cfg);
+    return cfg.num_tags >= 2 && (cfg.num_tags & (cfg.num_tags - 1)) == 0;
+  endfunction
+
   // written without the subtraction, so a tag count below the rule cannot wrap
   function automatic bit cfg_cpl_queue_ok(input lrc_config_t cfg);
     return cfg.cpl_hdr_depth + cfg.np_write_tags >= 2 * cfg.num_tags;

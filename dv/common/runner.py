@@ -70,6 +70,8 @@ class Model:
         self.build_args = [
             "--assert",
             "-Wno-fatal",
+            "-Werror-USERERROR",
+            "-Werror-USERFATAL",
             "-Wno-lint",
             "-Wno-style",
             "--x-assign", "unique",

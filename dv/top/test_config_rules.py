@@ -10,6 +10,7 @@ REPO = Path(__file__).resolve().parents[2]
 SOURCES = ["-F", "rtl/lrc.f", "-F", "rtl/sim/sim.f", "dv/top/lrc_config_rules_tb.sv"]
 TOP = "lrc_config_rules_tb"
 
+NUM_TAGS = "lrc_top: 48 tags, not a power of two"
 READ_TAGS = "lrc_top: 30 read tags, a 4 KB read takes 32"
 CPL_RING = "lrc_top: 4096-byte completion ring, too small for a 4 KB read"
 CPL_QUEUE = "lrc_top: 64 completion queue entries, tags draw 126"
@@ -19,7 +20,7 @@ OLD_SIZES = {"NUM_TAGS": 8, "CPL_RING_BYTES": 1024, "CPL_HDR_DEPTH": 8}
 OLD_MESSAGES = ["lrc_top: 6 read tags, a 4 KB read takes 32",
                 "lrc_top: 1024-byte completion ring, too small for a 4 KB read",
                 "lrc_top: 8 completion queue entries, tags draw 14"]
-ALL_MESSAGES = [READ_TAGS, CPL_RING, CPL_QUEUE] + OLD_MESSAGES
+ALL_MESSAGES = [NUM_TAGS, READ_TAGS, CPL_RING, CPL_QUEUE] + OLD_MESSAGES
 
 
 def tool(name):
@@ -50,6 +51,7 @@ def check(result, expected):
 
 @pytest.mark.parametrize("parameters,expected", [
     pytest.param({}, [], id="formal_config"),
+    pytest.param({"NUM_TAGS": 48}, [NUM_TAGS], id="num_tags"),
     pytest.param({"NUM_TAGS": 32}, [READ_TAGS], id="read_tags"),
     pytest.param({"CPL_RING_BYTES": 4096}, [CPL_RING], id="cpl_ring"),
     pytest.param({"CPL_HDR_DEPTH": 64}, [CPL_QUEUE], id="cpl_queue"),

@@ -44,6 +44,10 @@ module lrc_top
   // ===========================================================================
   localparam int unsigned CPL_DRAW = cfg_cpl_draw(CFG);
 
+  if (!cfg_num_tags_ok(CFG)) begin : g_num_tags_check
+    $fatal(1, "lrc_top: %0d tags, not a power of two", CFG.num_tags);
+  end
+
   if (!cfg_read_tags_ok(CFG)) begin : g_read_tags_check
     $fatal(1, "lrc_top: %0d read tags, a 4 KB read takes %0d", cfg_read_tags(CFG), MAX_READ_PIECES);
   end
