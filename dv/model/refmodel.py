@@ -74,6 +74,16 @@ def burst_addresses(address, size, beats, burst):
     return [address] + [aligned + index * step for index in range(1, beats)]
 
 
+def burst_legal(address, size, beats, burst):
+    """True for a burst inside the AXI4 limits that the outbound port accepts."""
+    if burst == BURST_FIXED:
+        return beats <= 16
+    if burst == BURST_WRAP:
+        return beats in (2, 4, 8, 16)
+    last = (address & ~((1 << size) - 1)) + (beats << size) - 1
+    return address >> 12 == last >> 12
+
+
 def beat_bytes(address, size):
     """Byte addresses that one beat of this address and size carries."""
     return range(address, (address & ~((1 << size) - 1)) + (1 << size))
@@ -167,6 +177,14 @@ class OutboundModel:
 
     def write_response(self, address):
         return DECERR if self.decode(address).kind == "decerr" else OKAY
+
+    def refused_response(self, address, size, beats, burst):
+        """DECERR for a miss, SLVERR for a burst outside the AXI4 limits, None otherwise."""
+        if self.decode(address).kind == "decerr":
+            return DECERR
+        if not burst_legal(address, size, beats, burst):
+            return SLVERR
+        return None
 
     def expected_write_bytes(self, address, data, strobes):
         """PCIe byte address to value for a memory-window write."""

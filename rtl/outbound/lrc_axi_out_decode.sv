@@ -151,6 +151,25 @@ module lrc_axi_out_decode
   assign waiting_take = request_take && waiting_valid;
 
   // ===========================================================================
+  // BURST RULES
+  // ===========================================================================
+  // Bursts outside the AXI4 limits get SLVERR and make no TLP. A FIXED read
+  // takes a tag per beat and could otherwise wait for tags that only its own
+  // answer frees.
+  logic [15:0] incr_end;  // byte after the burst as INCR, from the page start
+  logic        burst_legal;
+
+  always_comb begin
+    incr_end = {4'd0, compare.address[11:0] & ~12'((13'd1 << compare.size) - 13'd1)} +
+               (16'({1'b0, compare.len} + 9'd1) << compare.size);
+    case (compare.burst)
+      AXI_BURST_FIXED: burst_legal = compare.len < 8'd16;
+      AXI_BURST_WRAP:  burst_legal = compare.len inside {8'd1, 8'd3, 8'd7, 8'd15};
+      default:         burst_legal = incr_end <= 16'h1000;
+    endcase
+  end
+
+  // ===========================================================================
   // WINDOW MATCH
   // ===========================================================================
   logic                                 window_hit;
@@ -171,6 +190,7 @@ module lrc_axi_out_decode
 
   command_t                       match_command;
   logic                           match_hit;
+  logic                           match_legal;
   window_kind_e                   match_kind;
   logic         [NUM_WINDOWS-1:0] match_select;
 
@@ -196,6 +216,7 @@ module lrc_axi_out_decode
     if (match_load) begin
       match_command <= compare;
       match_hit     <= window_hit;
+      match_legal   <= burst_legal;
       match_kind    <= window_kind;
       match_select  <= window_select;
     end
@@ -280,6 +301,8 @@ module lrc_axi_out_decode
     route = ROUTE_MISS;
     if (!match_hit) begin
       route = ROUTE_MISS;
+    end else if (!match_legal) begin
+      route = ROUTE_SLVERR;
     end else if (match_kind == WIN_MEM) begin
       route = ROUTE_MEM;
     end else if (!one_dw) begin
@@ -345,6 +368,19 @@ module lrc_axi_out_decode
   // only a hit makes a TLP or a local access
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       decoded_valid && decoded.route != ROUTE_MISS && decoded.route != ROUTE_SLVERR |-> match_hit);
+
+  // a burst that makes TLPs keeps the AXI4 limits
+  logic [63:0] decoded_start;  // address aligned to the beat size
+  logic [63:0] decoded_end;  // byte after the burst as INCR
+
+  assign decoded_start = decoded.command.address & ~((64'd1 << decoded.command.size) - 64'd1);
+  assign decoded_end = decoded_start + ((64'(decoded.command.len) + 64'd1) << decoded.command.size);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      decoded_valid && decoded.route == ROUTE_MEM |->
+      (decoded.command.burst == AXI_BURST_FIXED) ? decoded.command.len <= 8'd15 :
+      (decoded.command.burst == AXI_BURST_WRAP) ? decoded.command.len inside {8'd1, 8'd3, 8'd7, 8'd15} :
+      (decoded_end - 64'd1) >> 12 == decoded.command.address >> 12);
 `endif
 
 endmodule

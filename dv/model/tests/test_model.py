@@ -1,7 +1,7 @@
 import pytest
 
 from env.tlp import cpl_tlp, decode, mrd_tlp, msg_tlp, mwr_tlp
-from model.refmodel import (DECERR, OKAY, WIN_CFG, WIN_MEM, Bridge, ErrorExpectation, InboundModel,
+from model.refmodel import (BURST_FIXED, BURST_INCR, BURST_WRAP, DECERR, OKAY, WIN_CFG, WIN_MEM, Bridge, ErrorExpectation, InboundModel,
                             MemoryImage, OutboundModel, ReadAnswerModel, Window, beat_lanes)
 from model.rules import (byte_enable_errors, check_completions, check_memory_read,
                          check_memory_write, split_inbound_read)
@@ -23,6 +23,18 @@ def test_window_decode_and_miss():
     assert model.decode(0x3FFF_FFFF).kind == "decerr"
     assert model.write_response(0x9000_0000) == DECERR
     assert model.write_response(0x4000_0000) == OKAY
+
+
+@pytest.mark.parametrize("address,size,beats,burst,response", [
+    (0x4000_0000, 6, 16, BURST_FIXED, None), (0x4000_0000, 6, 17, BURST_FIXED, SLVERR),
+    (0x4000_0000, 6, 256, BURST_FIXED, SLVERR), (0x4000_0FC0, 6, 1, BURST_INCR, None),
+    (0x4000_0F00, 6, 4, BURST_INCR, None), (0x4000_0F01, 6, 4, BURST_INCR, None),
+    (0x4000_0F00, 6, 5, BURST_INCR, SLVERR), (0x4000_0FFE, 2, 1, BURST_INCR, None),
+    (0x4000_0FFC, 2, 2, BURST_INCR, SLVERR), (0x4000_0FC0, 6, 16, BURST_WRAP, None),
+    (0x4000_0000, 6, 3, BURST_WRAP, SLVERR), (0x4000_0000, 6, 1, BURST_WRAP, SLVERR),
+    (0x9000_0000, 6, 256, BURST_FIXED, DECERR)])
+def test_refused_bursts(address, size, beats, burst, response):
+    assert outbound().refused_response(address, size, beats, burst) == response
 
 
 @pytest.mark.parametrize("bus,device,kind", [(0, 0, "local"), (0, 1, "none"), (1, 0, "type0"),

@@ -32,3 +32,9 @@ def test_outbound_reduced():
     run("tb_outbound", "unit.outbound.cocotb_outbound_reduced", "outbound_reduced",
         sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"],
         parameters={"REDUCED": 1}, test_dir=BUILD / "outbound_reduced_run")
+
+
+def test_outbound_illegal():
+    run("tb_outbound", "unit.outbound.cocotb_outbound_illegal", "outbound",
+        sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"],
+        test_dir=BUILD / "outbound_illegal")
