@@ -668,3 +668,18 @@ covering test does not exist yet says so.
      - medium
      - The entry holds every NP data credit of its request.
      - ``test_wide_atomic_credits`` (``dv/unit/receive``)
+   * - DR-66
+     - The host sends a FIXED read of 256 beats of 64 bytes to a live device.
+       Every beat is a read piece with a tag of its own, so the read holds all
+       248 read tags, waits for tags that only its own answer frees, and an
+       assertion of ``lrc_tag_order`` fails at its timeout. An INCR read
+       across 4 KB keeps sending MRds round its own page and stops on the
+       same assertion. FIXED bursts of more than 16 beats, WRAP bursts of
+       other lengths than 2, 4, 8 and 16 and INCR bursts across 4 KB break
+       the AXI4 rules but were accepted.
+     - low
+     - The decode answers those bursts with SLVERR and no TLP, like a wide
+       I/O access. A refused write takes its W beats before its B.
+     - ``refused_fixed_read_256``, ``refused_bursts_and_limits``
+       (``dv/top/test_top_refused.py``); ``test_fixed_read_past_tags``,
+       ``test_bursts_outside_axi4`` (``dv/unit/outbound``)

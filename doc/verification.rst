@@ -739,6 +739,21 @@ coverage notes describe.
        delivered exactly once
      - none
      - DR-63, link down drain
+   * - ``refused_fixed_read_256``
+     - At a timeout of 4,000, a FIXED read of 256 beats of 64 bytes to a live
+       device. SLVERR with all-ones on every beat, no TLP on the link, a
+       128-byte read on the same ID after it returns the device's bytes, no
+       error and no containment
+     - none
+     - DR-66, outbound port rules
+   * - ``refused_bursts_and_limits``
+     - FIXED reads and writes of 17 beats and INCR reads and writes across a
+       4 KB boundary get SLVERR without a TLP, with the answers from the
+       reference model. FIXED bursts of 16 beats and INCR bursts that end at
+       the last byte of a page reach the device with their data. A read on the
+       same ID after each burst returns the device's bytes
+     - none
+     - DR-66, outbound port rules
    * - ``random_traffic_s11`` .. ``random_traffic_s41``
      - Four CPU and three device threads with random sizes, alignments,
        backpressure on every channel and the link, and MPS, strict mode, the

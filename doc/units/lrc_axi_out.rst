@@ -16,8 +16,8 @@ Source files are listed in ``rtl/outbound/outbound.f``:
 - ``lrc_axi_out_write.sv``: AW decode, W chunks and posted runs.
 - ``lrc_axi_out_ticket.sv``: write tickets held until their W data is in, and
   their paused deadlines.
-- ``lrc_axi_out_decode.sv``: request register, window match, translation and
-  ECAM route, shared by AR and AW, and the burst shape of an AR.
+- ``lrc_axi_out_decode.sv``: request register, window match, burst rules,
+  translation and ECAM route, shared by AR and AW, and the burst shape of an AR.
 - ``lrc_axi_out_park.sv``: the park of I/O and configuration writes.
 - ``lrc_axi_out_window.sv``: window registers, window match and translation
   offsets.
@@ -144,6 +144,18 @@ I/O and configuration accesses must be single beats whose bytes lie in one DW.
 Anything wider is answered with SLVERR and makes no TLP. The byte enables of the
 TLP are the AXI bytes (reads) or the strobes of that DW (writes).
 
+The decode also refuses bursts that break the AXI4 rules with SLVERR and no
+TLP. These are FIXED bursts of more than 16 beats, WRAP bursts of other than 2,
+4, 8 or 16 beats and INCR bursts that run into a second 4 KB page. Without the
+check a FIXED read of 256 beats would take a tag per beat, hold all 248 read
+tags and wait for tags that only its own answer frees.
+
+The check runs beside the window compare and is kept as a flag in the match
+register. The route picks SLVERR after a miss and before the window kind, so a
+miss stays DECERR, and the read and write paths treat the burst like a wide
+I/O access. A read sends a SLVERR ticket without pieces, and a write takes its
+W beats and is done with SLVERR. The AR-to-MRd latency does not change.
+
 Read path
 ---------
 
@@ -214,9 +226,9 @@ The read pipeline has four registered stages:
    * - stage
      - work
    * - request register or waiting copy
-     - window compare, and the burst shape from the AR's own fields: beat
-       mask, the mask of the region a piece may not leave, wrap base and end,
-       and the end of the first walk
+     - window compare, the burst rules, and the burst shape from the AR's own
+       fields: beat mask, the mask of the region a piece may not leave, wrap
+       base and end, and the end of the first walk
    * - match register
      - translation, ECAM decode and route, and the first piece from the shape
    * - read command and piece register
@@ -236,13 +248,13 @@ Each piece is one tag and one TLP inside one 128-byte-aligned block:
 
 The last byte of a piece is the lower of address | mask and the last byte of
 the walk. The mask is the 128-byte block, the wrap region when that is
-smaller, or the beat for FIXED. AXI wrap lengths are powers of two, so the
-smaller region is always a mask. Beat count, DW length, byte count and byte
-enables are worked out for both candidate ends beside the compare, which only
-selects between them. While the piece in the register waits for its tag and
-the output, the next piece is worked out from its next address, and the
-register moves on at the issue, so pieces of one burst still leave one per
-cycle.
+smaller, or the beat for FIXED. The decode refuses WRAP lengths that are not
+powers of two, so the smaller region is always a mask. Beat count, DW length,
+byte count and byte enables are worked out for both candidate ends beside the
+compare, which only selects between them. While the piece in the register
+waits for its tag and the output, the next piece is worked out from its next
+address, and the register moves on at the issue, so pieces of one burst still
+leave one per cycle.
 
 Narrow beats are covered by their own bytes only. The ticket leaves before the
 first piece, so the answer side holds the request while no tag is free. It
@@ -353,10 +365,6 @@ complete chunk, so at 256-byte writes the two gaps fall together.
 We cap posted payload at 256 bytes even when MPS is larger. The fill buffer then
 needs four beats, and 256-byte TLPs already carry the posted throughput target.
 
-The unit does not check the AXI rule that an INCR burst never crosses 4 KB.
-Only the low 12 bits of the beat address advance, so the beats of such a burst
-that lie past the page are written from the start of the same page.
-
 The done event for a posted write is queued with the P handshake of its last
 TLP, and lrc_tag_tracker turns it into an early B. The done queue has two
 entries and a registered room flag, so ``write_done_valid`` leaves from flops
@@ -437,6 +445,17 @@ writes of up to 256 beats accepted right behind it, and checks that every B is
 SLVERR within the timeout plus 64. ``test_queued_writes_healthy`` queues
 writes of up to 256 beats back to back with posted credits free at a timeout
 of 1,500 and checks that ``write_stalled`` never rises.
+
+``cocotb_outbound_illegal`` holds the tests of the burst rules, with the
+expected answers from the reference model. ``test_fixed_read_past_tags`` sends
+a FIXED read of 256 beats of 64 bytes to a live device at a timeout of 3,000
+and checks SLVERR without an MRd. ``test_bursts_outside_axi4`` sends FIXED
+bursts of 17 beats, INCR bursts across a 4 KB boundary and WRAP bursts of 1, 3
+and 12 beats, read and written, and checks SLVERR without a TLP. FIXED bursts
+of 16 beats, INCR bursts that end at the last byte of a page and a WRAP of 16
+beats must still reach the device, and FIXED bursts of 256 beats to a hole must
+get DECERR. In both tests a read on the same ID after each burst must return
+its data.
 
 ``cocotb_outbound_narrow`` sends single INCR writes of 16-, 32- and 64-byte
 beats, 4 KB and shorter, aligned and unaligned, with and without strobe gaps,
