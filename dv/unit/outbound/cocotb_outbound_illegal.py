@@ -41,15 +41,11 @@ class RefusalTb(Tb):
         super().monitor_axi()
 
 
-def full_beats(tb, address, beats, size, burst):
-    return tb.random_write_beats(address, beats, size, burst)
-
-
 async def one_burst(tb, write, address, beats, size, burst, ident):
     """One read or write on its own, then a legal read on the same ID. Returns the TLPs it made."""
     np_before, p_before = len(tb.np_log), len(tb.p_log)
     if write:
-        tb.write(address, full_beats(tb, address, beats, size, burst), ident, size, burst)
+        tb.write(address, tb.random_write_beats(address, beats, size, burst), ident, size, burst)
     else:
         tb.read(address, beats, ident, size, burst)
     await tb.drain_all()
