@@ -13,8 +13,9 @@ answer path, read before its parts were built, is DR-45 to DR-50, and DR-51
 to DR-53 were found while they were built. DR-54 to DR-65 were found at the
 block's ports by directed tests against the base specification, the AXI4
 specification and the register map, and while they were mended. DR-66 and
-DR-67 were found in the reduced configuration. The table keeps each fault, its severity, the fix
-now in the specification, and the test or run that covers it. A row whose
+DR-67 were found in the reduced configuration, and DR-68 in the review of
+its mend. The table keeps each fault, its severity, the fix now in the
+specification, and the test or run that covers it. A row whose
 covering test does not exist yet says so.
 
 .. list-table::
@@ -701,3 +702,18 @@ covering test does not exist yet says so.
        (``dv/top/test_top_reduced.py``); ``test_config_rules_slang``,
        ``test_config_rules_verilator`` (``dv/top/test_config_rules.py``);
        ``test_reduced_ring_lines`` (``dv/unit/outbound``)
+   * - DR-68
+     - The host sends a FIXED read of 256 beats of 64 bytes to a live device.
+       Every beat is a read piece with a tag of its own, so the read holds all
+       248 read tags, waits for tags that only its own answer frees, and an
+       assertion of ``lrc_tag_order`` fails at its timeout. An INCR read
+       across 4 KB keeps sending MRds round its own page and stops on the
+       same assertion. FIXED bursts of more than 16 beats, WRAP bursts of
+       other lengths than 2, 4, 8 and 16 and INCR bursts across 4 KB break
+       the AXI4 rules but were accepted.
+     - medium
+     - The decode answers those bursts with SLVERR and no TLP, like a wide
+       I/O access. A refused write takes its W beats before its B.
+     - ``refused_fixed_read_256``, ``refused_bursts_and_limits``
+       (``dv/top/test_top_refused.py``); ``test_fixed_read_past_tags``,
+       ``test_bursts_outside_axi4`` (``dv/unit/outbound``)

@@ -50,3 +50,9 @@ def test_outbound_reserve(testcase, reduced):
         sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"],
         parameters={"REDUCED": 1} if reduced else None, testcase=testcase,
         test_dir=BUILD / f"outbound_reserve_{testcase.removeprefix('test_')}")
+
+
+def test_outbound_illegal():
+    run("tb_outbound", "unit.outbound.cocotb_outbound_illegal", "outbound",
+        sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"],
+        test_dir=BUILD / "outbound_illegal")
