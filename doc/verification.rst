@@ -838,7 +838,7 @@ coverage notes describe.
        128-byte read on the same ID after it returns the device's bytes, no
        error and no containment
      - none
-     - DR-66, outbound port rules
+     - DR-68, outbound port rules
    * - ``refused_bursts_and_limits``
      - FIXED reads and writes of 17 beats and INCR reads and writes across a
        4 KB boundary get SLVERR without a TLP, with the answers from the
@@ -846,7 +846,7 @@ coverage notes describe.
        the last byte of a page reach the device with their data. A read on the
        same ID after each burst returns the device's bytes
      - none
-     - DR-66, outbound port rules
+     - DR-68, outbound port rules
    * - ``random_traffic_s11`` .. ``random_traffic_s41``
      - Four CPU and three device threads with random sizes, alignments,
        backpressure on every channel and the link, and MPS, strict mode, the
