@@ -703,6 +703,8 @@ its data and is not reported. In cycles after the deadline cycle d:
      - cycle
    * - slot expired flag (lrc_id_order register)
      - d + 1
+   * - ``read_abandon`` for a read that lrc_axi_out is still cutting
+     - d + 1
    * - ``ERR_CPL_TIMEOUT`` at the tracker output, k-th of reads due together
      - d + 1 + k
    * - first tag on the table's timeout port
@@ -729,11 +731,18 @@ tag), because a tag the planner has passed may be free and taken again by
 another read, which rewrites its link. For the same reason the planner waits
 while the walk sits on the planner's undecided piece. The walk and the planner
 each have their own timeout port into the table (see Table ports of the walk
-and the planner below). A walk that reaches a read
-whose pieces are not all taken asks lrc_axi_out to finish it with phantom
-pieces (``read_abandon``) and waits for them. A tag that the planner times out itself (in drain, after a bad ring
-line, or on its own expiry check before the walk reaches it) follows the
-decision table above.
+and the planner below). A tag that the planner times out itself (in drain,
+after a bad ring line, or on its own expiry check before the walk reaches it)
+follows the decision table above.
+
+A read can expire while lrc_axi_out is still cutting it, when it holds
+complete tags and waits for more. We raise ``read_abandon`` from the expired
+flag of the latest slot in d + 1, and lrc_axi_out takes every later piece of
+the read as a phantom. The walk and the planner free the read's complete tags
+from d + 3 on, so none of them can come back as a real piece of the same read.
+A piece taken in d + 1 can still be real, and no request leaves for a piece
+taken after that. The walk waits at the first piece not yet taken until the
+phantoms are in.
 
 Table ports of the walk and the planner
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

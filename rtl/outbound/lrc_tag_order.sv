@@ -96,7 +96,7 @@ module lrc_tag_order
     output logic                              report_valid,
     output logic                              walk_timeout_valid,
     output logic         [TAG_INDEX_BITS-1:0] walk_timeout_tag,
-    output logic                              walk_abandon,
+    output logic                              lost_abandon,         // the read being cut has expired
     output logic                              empty
 );
 
@@ -560,9 +560,14 @@ module lrc_tag_order
       .walk_tag          (walk_tag),
       .walk_slot         (walk_slot),
       .walk_timeout_valid(walk_timeout_valid),
-      .walk_timeout_tag  (walk_timeout_tag),
-      .walk_abandon      (walk_abandon)
+      .walk_timeout_tag  (walk_timeout_tag)
   );
+
+  // A read that expires while lrc_axi_out still cuts it takes the rest of its
+  // pieces as phantoms from the next cycle on. The walk and the planner free
+  // its complete tags a few cycles after the expiry, and lrc_axi_out must not
+  // take them back as real pieces of the same read.
+  assign lost_abandon = expired[latest] && !all_taken[latest];
 
   // ===========================================================================
   // FIRST BEAT AT THE RELEASE
@@ -745,6 +750,10 @@ module lrc_tag_order
   // the walk only times out tags of the slot it walks
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       walk_act |-> owned[walk_tag] && tag_slot[walk_tag] == walk_slot);
+
+  // no real piece is taken for a read after its expiry is seen
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      lost_abandon |=> !take_real || accept);
 
   // a successor is held only while it waits behind the planner
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

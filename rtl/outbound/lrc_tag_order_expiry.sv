@@ -56,8 +56,7 @@ module lrc_tag_order_expiry
     output logic [TAG_INDEX_BITS-1:0] walk_tag,
     output logic [SLOT_BITS-1:0] walk_slot,
     output logic walk_timeout_valid,
-    output logic [TAG_INDEX_BITS-1:0] walk_timeout_tag,
-    output logic walk_abandon
+    output logic [TAG_INDEX_BITS-1:0] walk_timeout_tag
 );
 
   typedef logic [SLOT_BITS-1:0] slot_t;
@@ -156,7 +155,6 @@ module lrc_tag_order_expiry
   assign walk_end     = slot_all &&
                         (walk_advance ? walk_index + 9'd1 >= slot_taken : !walk_taken);
   assign walk_next = !walk_active || walk_end || (retire_valid && retire_slot == walk_slot);
-  assign walk_abandon = walk_active && !walk_taken && !slot_all;
 
   // On the planner's own piece walk_planner is busy_decided, so walk_act is
   // written out here. This keeps the planner's piece off the walk_planner

@@ -116,7 +116,7 @@ module lrc_tag_read
   logic                              pass_valid;
   logic                              retire_valid;
   logic                              slots_empty;
-  logic                              walk_abandon;
+  logic                              lost_abandon;
   logic         [TICKETS-1:0][8:0]   slot_taken;
   logic         [TICKETS-1:0][8:0]   slot_real;
   logic         [TICKETS-1:0]        slot_all_taken;
@@ -207,7 +207,7 @@ module lrc_tag_read
       .report_valid       (timeout_event),
       .walk_timeout_valid (walk_timeout_valid),
       .walk_timeout_tag   (walk_timeout_tag),
-      .walk_abandon       (walk_abandon),
+      .lost_abandon       (lost_abandon),
       .empty              (slots_empty)
   );
 
@@ -337,7 +337,7 @@ module lrc_tag_read
     end
   end
 
-  assign abandon = plan_abandon || walk_abandon;
+  assign abandon = plan_abandon || lost_abandon;
 
   // ===========================================================================
   // R OUTPUT
