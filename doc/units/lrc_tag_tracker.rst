@@ -1210,6 +1210,10 @@ Python model of the rules above.
      - sixteen reads one at a time, 4 KB reads of 32 pieces and unaligned one-beat reads in turn, four times around the 8 KB completion ring, then forty reads of up to four beats together. Every answer OKAY with data and every ring read line inside the ring
    * - ``test_take_during_walk``
      - ten 4 KB reads to a device that answers after three timeouts, so read tags and ring space run out and the last reads are walked while lrc_axi_out finishes them with phantom pieces, which are taken into the walked slot. Every read SLVERR with one report, and no tag left once the late completions end the quarantine
+   * - ``test_partly_issued_read_expires`` (default and ``LRC_FORMAL_CONFIG``)
+     - older reads to a dead function hold all read tags but eight (all but one in a smaller configuration), and a 4 KB read answered at once behind them expires while it waits for tags. It is answered SLVERR with all-ones on every beat and reported once, no MRd leaves after the expiries, its tags are freed and not quarantined, and once the late completions end the quarantine, later reads return data
+   * - ``test_read_longer_than_the_tags`` (default and ``LRC_FORMAL_CONFIG``)
+     - an 832-byte read answered at once at a timeout of 2,000. SLVERR with one report when fewer than seven read tags exist, otherwise OKAY with data
 
 The last three tests count each case in the middle of the cycle from the
 tracker's internal signals and fail when a case was not reached. A pass by
@@ -1230,6 +1234,6 @@ length, so it is released as the new request's data, and the real completion
 is then dropped as unexpected. Nothing in the completion tells the two lives
 of the tag apart.
 
-Not run here: the completion ring reservation limit (the tests never reserve
-more than 7,936 DWs). The formal configuration is run only by
-``test_reduced_ring_lines``.
+The formal configuration is run by ``test_reduced_ring_lines``,
+``test_ring_behind_own_record_reduced``, ``test_partly_issued_read_expires``
+and ``test_read_longer_than_the_tags``.
