@@ -76,10 +76,14 @@ def burst_addresses(address, size, beats, burst):
 
 def burst_legal(address, size, beats, burst):
     """True for a burst inside the AXI4 limits that the outbound port accepts."""
+    if 1 << size > LANES:
+        return False
     if burst == BURST_FIXED:
         return beats <= 16
     if burst == BURST_WRAP:
-        return beats in (2, 4, 8, 16)
+        return beats in (2, 4, 8, 16) and address % (1 << size) == 0
+    if burst != BURST_INCR:
+        return False
     last = (address & ~((1 << size) - 1)) + (beats << size) - 1
     return address >> 12 == last >> 12
 

@@ -156,17 +156,25 @@ module lrc_axi_out_decode
   // Bursts outside the AXI4 limits get SLVERR and make no TLP. A FIXED read
   // takes a tag per beat and could otherwise wait for tags that only its own
   // answer frees.
+  localparam logic [2:0] MAX_SIZE = 3'($clog2(BYTES_PER_BEAT));
+
   logic [15:0] incr_end;  // byte after the burst as INCR, from the page start
+  logic        wrap_aligned;
   logic        burst_legal;
 
   always_comb begin
     incr_end = {4'd0, compare.address[11:0] & ~12'((13'd1 << compare.size) - 13'd1)} +
                (16'({1'b0, compare.len} + 9'd1) << compare.size);
+    wrap_aligned = (compare.address[5:0] & 6'((7'd1 << compare.size) - 7'd1)) == '0;
     case (compare.burst)
       AXI_BURST_FIXED: burst_legal = compare.len < 8'd16;
-      AXI_BURST_WRAP:  burst_legal = compare.len inside {8'd1, 8'd3, 8'd7, 8'd15};
-      default:         burst_legal = incr_end <= 16'h1000;
+      AXI_BURST_INCR:  burst_legal = incr_end <= 16'h1000;
+      AXI_BURST_WRAP:  burst_legal = wrap_aligned && compare.len inside {8'd1, 8'd3, 8'd7, 8'd15};
+      default:         burst_legal = 1'b0;
     endcase
+    if (compare.size > MAX_SIZE) begin
+      burst_legal = 1'b0;
+    end
   end
 
   // ===========================================================================
@@ -378,9 +386,11 @@ module lrc_axi_out_decode
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       decoded_valid && decoded.route == ROUTE_MEM |->
-      (decoded.command.burst == AXI_BURST_FIXED) ? decoded.command.len <= 8'd15 :
-      (decoded.command.burst == AXI_BURST_WRAP) ? decoded.command.len inside {8'd1, 8'd3, 8'd7, 8'd15} :
-      (decoded_end - 64'd1) >> 12 == decoded.command.address >> 12);
+      decoded.command.size <= MAX_SIZE &&
+      ((decoded.command.burst == AXI_BURST_FIXED) ? decoded.command.len <= 8'd15 :
+      (decoded.command.burst == AXI_BURST_WRAP) ? decoded.command.len inside {8'd1, 8'd3, 8'd7, 8'd15} &&
+      decoded_start == decoded.command.address :
+      decoded.command.burst == AXI_BURST_INCR && (decoded_end - 64'd1) >> 12 == decoded.command.address >> 12));
 `endif
 
 endmodule

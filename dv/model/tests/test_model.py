@@ -32,7 +32,12 @@ def test_window_decode_and_miss():
     (0x4000_0F00, 6, 5, BURST_INCR, SLVERR), (0x4000_0FFE, 2, 1, BURST_INCR, None),
     (0x4000_0FFC, 2, 2, BURST_INCR, SLVERR), (0x4000_0FC0, 6, 16, BURST_WRAP, None),
     (0x4000_0000, 6, 3, BURST_WRAP, SLVERR), (0x4000_0000, 6, 1, BURST_WRAP, SLVERR),
-    (0x9000_0000, 6, 256, BURST_FIXED, DECERR)])
+    (0x4000_0004, 2, 4, BURST_WRAP, None), (0x4000_0002, 2, 4, BURST_WRAP, SLVERR),
+    (0x4000_0020, 6, 4, BURST_WRAP, SLVERR), (0x4000_0000, 6, 1, 3, SLVERR),
+    (0x4000_0000, 2, 4, 3, SLVERR), (0x4000_0000, 7, 1, BURST_INCR, SLVERR),
+    (0x4000_0000, 7, 256, BURST_INCR, SLVERR), (0x4000_0000, 7, 2, BURST_WRAP, SLVERR),
+    (0x4000_0000, 7, 1, BURST_FIXED, SLVERR), (0x9000_0000, 6, 256, BURST_FIXED, DECERR),
+    (0x9000_0000, 7, 1, 3, DECERR)])
 def test_refused_bursts(address, size, beats, burst, response):
     assert outbound().refused_response(address, size, beats, burst) == response
 
