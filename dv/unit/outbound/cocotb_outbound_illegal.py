@@ -1,44 +1,11 @@
 import cocotb
 
-from model.refmodel import OutboundModel, Window
-from unit.outbound.outbound_env import DECERR, OKAY, SLVERR, WINDOWS, Model, Tb
+from unit.outbound.outbound_env import DECERR, OKAY, SLVERR, Tb
 
 MEM32 = 0x4000_0000
 MISS = 0x3000_0000
-FIXED, INCR, WRAP = 0, 1, 2
+FIXED, INCR, WRAP, RESERVED = 0, 1, 2, 3
 CROSSING = "crosses 4 KB"  # the environment's own AW check, hit on purpose here
-
-REFERENCE = OutboundModel(windows=[Window(kind, base, limit, target, bool(enable))
-                                   for enable, kind, base, limit, target in WINDOWS])
-
-
-class RefusingModel(Model):
-    """The unit rules, with the burst refusal taken from the reference model."""
-
-    aw_burst = INCR
-
-    def refused(self, address, beats, size, burst):
-        return not self.drain and REFERENCE.refused_response(address, size, beats, burst) == SLVERR
-
-    def read_beats(self, address, beats, size, burst):
-        if self.refused(address, beats, size, burst):
-            return [(None, SLVERR)] * beats
-        return super().read_beats(address, beats, size, burst)
-
-    def write_resp(self, address, beats, size):
-        if self.refused(address, beats, size, self.aw_burst):
-            return SLVERR
-        return super().write_resp(address, beats, size)
-
-
-class RefusalTb(Tb):
-    def __init__(self, dut, **options):
-        super().__init__(dut, **options)
-        self.model = RefusingModel(self.device, self.local_config, self.crs_retry_count)
-
-    def monitor_axi(self):
-        self.model.aw_burst = int(self.dut.s_axi_awburst.value)
-        super().monitor_axi()
 
 
 async def one_burst(tb, write, address, beats, size, burst, ident):
@@ -69,7 +36,7 @@ def expected_crossings(tb, count):
 async def test_fixed_read_past_tags(dut):
     """A FIXED read of 256 beats of 64 bytes to a live device is refused with SLVERR and all-ones on
     every beat and makes no MRd, and the next read on its ID returns its data."""
-    tb = RefusalTb(dut, seed=231, timeout=3000, bad_rate=0.0, duplicate_rate=0.0)
+    tb = Tb(dut, seed=231, timeout=3000, bad_rate=0.0, duplicate_rate=0.0)
     await tb.start()
     made = await one_burst(tb, False, MEM32 + 0x1_0000, 256, 6, FIXED, 0)
     tb.check(made == 0, f"FIXED read of 256 beats made {made} TLPs")
@@ -90,6 +57,19 @@ REFUSED = [
     (True, 0x1_7000, 12, 6, WRAP),
     (False, 0x1_8000, 1, 6, WRAP),
 ]
+# reserved burst type, WRAP from an address off its beat size, and beats wider than the bus
+REFUSED_SHAPES = [
+    (False, 0x1_9000, 4, 6, RESERVED),
+    (True, 0x1_A000, 4, 6, RESERVED),
+    (False, 0x1_B004, 4, 6, WRAP),
+    (True, 0x1_C008, 4, 4, WRAP),
+    (False, 0x1_D002, 8, 2, WRAP),
+    (False, 0x1_E000, 1, 7, INCR),
+    (True, 0x1_F000, 2, 7, INCR),
+    (False, 0x2_8000, 256, 7, INCR),
+    (False, 0x2_9000, 4, 7, FIXED),
+    (True, 0x2_A000, 2, 7, WRAP),
+]
 LEGAL = [
     (False, 0x2_0000, 16, 6, FIXED),
     (True, 0x2_1000, 16, 6, FIXED),
@@ -100,6 +80,11 @@ LEGAL = [
     (True, 0x2_6000, 64, 6, INCR),
     (False, 0x2_7FC0, 16, 6, WRAP),
 ]
+LEGAL_SHAPES = [
+    (False, 0x2_B004, 4, 2, WRAP),
+    (True, 0x2_C030, 4, 4, WRAP),
+    (False, 0x2_D7C0, 16, 6, WRAP),
+]
 
 
 @cocotb.test(timeout_time=80, timeout_unit="us")
@@ -107,7 +92,7 @@ async def test_bursts_outside_axi4(dut):
     """FIXED of 17 beats, INCR across 4 KB and WRAP of 1, 3 or 12 beats, read and written, get SLVERR
     without a TLP and take their W beats. FIXED of 16 beats and INCR ending at the page end still go
     to the device, and a miss of an illegal shape stays DECERR."""
-    tb = RefusalTb(dut, seed=232, bad_rate=0.0, duplicate_rate=0.0)
+    tb = Tb(dut, seed=232, bad_rate=0.0, duplicate_rate=0.0)
     await tb.start()
     for n, (write, offset, beats, size, burst) in enumerate(REFUSED):
         made = await one_burst(tb, write, MEM32 + offset, beats, size, burst, n % 4)
@@ -119,6 +104,28 @@ async def test_bursts_outside_axi4(dut):
         made = await one_burst(tb, write, MISS, 256, 6, FIXED, 5)
         tb.check(made == 0, f"missed FIXED burst made {made} TLPs")
     expected_crossings(tb, 2)
+    responses = [b["resp"] for b in tb.b_log] + [r["resp"] for r in tb.r_log]
+    tb.check(SLVERR in responses and DECERR in responses, "no refusal or miss answered")
+    tb.compare_memory()
+    tb.finish()
+
+
+@cocotb.test(timeout_time=80, timeout_unit="us")
+async def test_reserved_unaligned_wide(dut):
+    """Burst type 3, WRAP from an address off its beat size and beats of 128 bytes, read and written,
+    get SLVERR without a TLP and take their W beats. Narrow WRAP bursts from aligned addresses still
+    go to the device, and a miss of a reserved type stays DECERR."""
+    tb = Tb(dut, seed=233, bad_rate=0.0, duplicate_rate=0.0)
+    await tb.start()
+    for n, (write, offset, beats, size, burst) in enumerate(REFUSED_SHAPES):
+        made = await one_burst(tb, write, MEM32 + offset, beats, size, burst, n % 4)
+        tb.check(made == 0, f"refused burst at {offset:#x} made {made} TLPs")
+    for n, (write, offset, beats, size, burst) in enumerate(LEGAL_SHAPES):
+        made = await one_burst(tb, write, MEM32 + offset, beats, size, burst, n % 4)
+        tb.check(made > 0, f"legal burst at {offset:#x} made no TLP")
+    for write in (False, True):
+        made = await one_burst(tb, write, MISS, 4, 7, RESERVED, 5)
+        tb.check(made == 0, f"missed reserved burst made {made} TLPs")
     responses = [b["resp"] for b in tb.b_log] + [r["resp"] for r in tb.r_log]
     tb.check(SLVERR in responses and DECERR in responses, "no refusal or miss answered")
     tb.compare_memory()

@@ -122,6 +122,19 @@ def one_dw(address, beats, size):
     return beats == 1 and size <= 2 and (address & 3) + (1 << size) <= 4
 
 
+def burst_legal(address, beats, size, burst):
+    """AXI4 shape rules, outside which a hit is answered SLVERR without a TLP."""
+    nbytes = 1 << size
+    if nbytes > 64:
+        return False
+    if burst == 0:
+        return beats <= 16
+    if burst == 2:
+        return beats in (2, 4, 8, 16) and address % nbytes == 0
+    end = (address & ~(nbytes - 1)) + beats * nbytes - 1
+    return burst == 1 and address >> 12 == end >> 12
+
+
 def ecam_route(offset):
     bus, device, function = (offset >> 20) & 0xFF, (offset >> 15) & 0x1F, (offset >> 12) & 7
     if bus == PRIMARY:
@@ -173,6 +186,8 @@ class Model:
             return [(None, SLVERR)] * beats
         if kind is None:
             return [(None, DECERR)] * beats
+        if not burst_legal(address, beats, size, burst):
+            return [(None, SLVERR)] * beats
         if kind == MEM:
             out = []
             for a in addresses:
@@ -205,12 +220,14 @@ class Model:
             value = self.device.config_value(bdf, register)
         return [({lane: (value >> (8 * (lane % 4))) & 0xFF for lane in lanes}, OKAY)]
 
-    def write_resp(self, address, beats, size):
+    def write_resp(self, address, beats, size, burst):
         kind, translated = window_of(address)
         if self.drain:
             return SLVERR
         if kind is None:
             return DECERR
+        if not burst_legal(address, beats, size, burst):
+            return SLVERR
         if kind == MEM:
             return OKAY
         if not one_dw(address, beats, size):
@@ -432,7 +449,7 @@ class Tb:
                 # AXI forbids an INCR burst across 4 KB, so one here is a testbench fault
                 end = (address & ~((1 << size) - 1)) + (beats << size) - 1
                 self.check(address >> 12 == end >> 12, f"AW {address:#x} of {beats} x {1 << size} bytes crosses 4 KB")
-            resp = self.model.write_resp(address, beats, size)
+            resp = self.model.write_resp(address, beats, size, burst)
             written = {}
             self.expected_b[ident].append({"cycle": self.cycle, "resp": resp, "written": written})
             self.write_queue.append({"address": address, "beats": beats, "size": size, "burst": burst,
@@ -458,7 +475,7 @@ class Tb:
 
         # AXI allows strobes only on the active byte lanes of a narrow or unaligned beat
         for n, (a, (_, strb)) in enumerate(zip(addresses, beats)):
-            active = sum(1 << lane for lane in beat_lanes(a, write["size"])[0])
+            active = sum(1 << lane for lane in set(beat_lanes(a, write["size"])[0]))
             self.check(strb & ~active == 0, f"W beat {n} of the write at {write['address']:#x} (size "
                                             f"{1 << write['size']}) strobes lanes outside {active:#x}: {strb:#x}")
         if write["resp"] != OKAY:
