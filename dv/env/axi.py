@@ -157,7 +157,7 @@ def beat_addresses(address, beats, size, burst):
 def active_lanes(address, size):
     """Strobe mask of the byte lanes a beat of this address and size may write."""
     end = (address & ~((1 << size) - 1)) + (1 << size)
-    return sum(1 << (byte % LANES) for byte in range(address, end))
+    return sum(1 << lane for lane in {byte % LANES for byte in range(address, end)})
 
 
 def strobe_error(write, beat, address, strobe):
