@@ -3,12 +3,13 @@ import cocotb
 from cocotb_top_errors import fill
 from cocotb_top_outbound import (RawRead, RawWrite, containment_errors, finish, settled_writes,
                                  unprovoked_errors, write_errors)
-from model.refmodel import ALL_ONES, BURST_FIXED, BURST_INCR, OKAY, ReadAnswerModel, burst_lanes
+from model.refmodel import ALL_ONES, BURST_FIXED, BURST_INCR, BURST_WRAP, LANES, OKAY, ReadAnswerModel, burst_lanes
 from tb import MEM_WINDOW, Testbench
 
 SHORT_TIMEOUT = 4000
 AREA = 0x8_0000               # offset in BAR0 of the bytes read here
 FOLLOW = 0x9_0000             # offset of the legal read after each burst
+BURST_RESERVED = 3
 
 
 async def bring_up(dut, timeout_cycles=None):
@@ -60,9 +61,11 @@ async def burst_read(tb, axi_id, address, size, beats, burst, limit=4000):
         expected = bytes([ALL_ONES]) * len(device_expected(tb, address, size, beats, burst))
         if made:
             errors.append(f"{name}: {made} TLPs on the link, expected none")
+    # A beat wider than the bus is checked on the lanes the bus has.
+    lanes = [(lane, offset, min(count, LANES - lane)) for lane, offset, count in burst_lanes(address, size, beats,
+                                                                                             burst)]
     errors += [f"{name}: {error}" for error in ReadAnswerModel(0).beat_errors(
-        request.responses, request.data, address, size, expected, {response},
-        lanes=burst_lanes(address, size, beats, burst))]
+        request.responses, request.data, address, size, expected, {response}, lanes=lanes)]
     errors += await follow_read(tb, axi_id, name)
     return errors
 
@@ -107,9 +110,10 @@ async def refused_fixed_read_256(dut):
 
 @cocotb.test()
 async def refused_bursts_and_limits(dut):
-    """FIXED bursts of 17 beats and INCR bursts across a 4 KB boundary, read and written, get SLVERR
-    without a TLP, a refused write after its W beats. FIXED of 16 beats and INCR ending at the last byte
-    of a page go to the device."""
+    """FIXED bursts of 17 beats, INCR bursts across a 4 KB boundary, burst type 3, WRAP bursts from an
+    address off their beat size and beats of 128 bytes, read and written, get SLVERR without a TLP, a
+    refused write after its W beats. FIXED of 16 beats, INCR ending at the last byte of a page and a
+    narrow WRAP from an aligned address go to the device."""
     tb = await bring_up(dut)
     first = tb.cycle
     base = MEM_WINDOW + AREA
@@ -119,11 +123,18 @@ async def refused_bursts_and_limits(dut):
     errors += await burst_read(tb, 3, base + 0x2F80, 6, 4, BURST_INCR)
     errors += await burst_write(tb, 4, base + 0x3FC0, 6, 2, BURST_INCR, 2)
     errors += await burst_read(tb, 5, base + 0x4FF8, 3, 2, BURST_INCR)
+    errors += await burst_read(tb, 1, base + 0xA000, 6, 4, BURST_RESERVED)
+    errors += await burst_write(tb, 2, base + 0xB000, 6, 4, BURST_RESERVED, 5)
+    errors += await burst_read(tb, 3, base + 0xC002, 2, 4, BURST_WRAP)
+    errors += await burst_write(tb, 4, base + 0xD020, 6, 4, BURST_WRAP, 6)
+    errors += await burst_read(tb, 5, base + 0xE000, 7, 1, BURST_INCR)
+    errors += await burst_write(tb, 1, base + 0xF000, 7, 2, BURST_INCR, 7)
     errors += await burst_read(tb, 1, base + 0x5040, 6, 16, BURST_FIXED)
     errors += await burst_write(tb, 2, base + 0x6040, 6, 16, BURST_FIXED, 3)
     errors += await burst_read(tb, 3, base + 0x7F00, 6, 4, BURST_INCR)
     errors += await burst_write(tb, 4, base + 0x8F00, 6, 4, BURST_INCR, 4)
     errors += await burst_read(tb, 5, base + 0x9FF8, 3, 1, BURST_INCR)
+    errors += await burst_read(tb, 2, base + 0x1_0004, 2, 4, BURST_WRAP)
     errors += await unprovoked_errors(tb)
     errors += await containment_errors(tb, first)
     finish(tb, errors)
