@@ -708,12 +708,17 @@ covering test does not exist yet says so.
        248 read tags, waits for tags that only its own answer frees, and an
        assertion of ``lrc_tag_order`` fails at its timeout. An INCR read
        across 4 KB keeps sending MRds round its own page and stops on the
-       same assertion. FIXED bursts of more than 16 beats, WRAP bursts of
-       other lengths than 2, 4, 8 and 16 and INCR bursts across 4 KB break
-       the AXI4 rules but were accepted.
+       same assertion. A read of burst type 3 is cut into pieces as INCR but
+       planned as FIXED by the answer side and stalls after its first beats.
+       WRAP bursts from an address off their beat size and beats of 128 bytes
+       make TLPs with OKAY. FIXED bursts of more than 16 beats, WRAP bursts of
+       other lengths than 2, 4, 8 and 16 or off their beat size, INCR bursts
+       across 4 KB, burst type 3 and size 7 break the AXI4 rules but were
+       accepted.
      - medium
      - The decode answers those bursts with SLVERR and no TLP, like a wide
        I/O access. A refused write takes its W beats before its B.
      - ``refused_fixed_read_256``, ``refused_bursts_and_limits``
        (``dv/top/test_top_refused.py``); ``test_fixed_read_past_tags``,
-       ``test_bursts_outside_axi4`` (``dv/unit/outbound``)
+       ``test_bursts_outside_axi4``, ``test_reserved_unaligned_wide``
+       (``dv/unit/outbound``)

@@ -220,11 +220,18 @@ Outbound AXI port
 An address that hits no enabled window gets DECERR without a TLP. An access
 to an I/O or configuration window must be a single beat of at most 4 bytes
 inside one DW (ARSIZE or AWSIZE of 2 or less). A wider access gets SLVERR, with
-all-ones read data, without a TLP. A FIXED burst of more than 16 beats, a WRAP
-burst of other than 2, 4, 8 or 16 beats and an INCR burst that crosses a 4 KB
-boundary are outside the AXI4 rules. Such a burst gets SLVERR without a TLP
-when it hits a window, with all-ones data on every beat of a read and one B
-after the last W beat of a write. Posted
+all-ones read data, without a TLP. The following bursts are outside the AXI4
+rules:
+
+- a FIXED burst of more than 16 beats,
+- a WRAP burst of other than 2, 4, 8 or 16 beats, or from an address that is
+  not aligned to its beat size,
+- an INCR burst that crosses a 4 KB boundary,
+- a burst of the reserved type (ARBURST or AWBURST of 3),
+- a burst of 128-byte beats (ARSIZE or AWSIZE of 7), wider than the data bus.
+
+Such a burst gets SLVERR without a TLP when it hits a window, with all-ones
+data on every beat of a read and one B after the last W beat of a write. Posted
 writes get their B when their TLP enters the P queue. I/O and configuration
 writes get their B from their completion. An I/O or configuration write whose
 strobes are all zero is sent with First DW BE 0000b and answered from its

@@ -21,6 +21,10 @@ AXI address the way the interface document states:
   bus gets Type 0, buses above it up to the subordinate bus get Type 1, and
   everything else reads all-ones without a TLP.
 - An address outside every enabled window gets DECERR without a TLP.
+- A hit by a burst outside the AXI4 rules gets SLVERR without a TLP
+  (``burst_legal``). These are FIXED bursts of more than 16 beats, WRAP bursts
+  of other than 2, 4, 8 or 16 beats or off their beat size, INCR bursts across
+  4 KB, burst type 3 and beats wider than the 64-byte bus.
 
 We do not predict how a write is split into TLPs, because the specification
 leaves the split free within the rules. Instead the model predicts the bytes

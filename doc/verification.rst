@@ -840,11 +840,14 @@ coverage notes describe.
      - none
      - DR-68, outbound port rules
    * - ``refused_bursts_and_limits``
-     - FIXED reads and writes of 17 beats and INCR reads and writes across a
-       4 KB boundary get SLVERR without a TLP, with the answers from the
-       reference model. FIXED bursts of 16 beats and INCR bursts that end at
-       the last byte of a page reach the device with their data. A read on the
-       same ID after each burst returns the device's bytes
+     - FIXED reads and writes of 17 beats, INCR reads and writes across a
+       4 KB boundary, reads and writes of burst type 3, WRAP reads and writes
+       from addresses off their beat size and reads and writes of 128-byte
+       beats get SLVERR without a TLP, with the answers from the reference
+       model. FIXED bursts of 16 beats, INCR bursts that end at the last byte
+       of a page and a WRAP read of 4-byte beats from an aligned address reach
+       the device with their data. A read on the same ID after each burst
+       returns the device's bytes
      - none
      - DR-68, outbound port rules
    * - ``random_traffic_s11`` .. ``random_traffic_s41``

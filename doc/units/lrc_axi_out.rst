@@ -146,9 +146,19 @@ TLP are the AXI bytes (reads) or the strobes of that DW (writes).
 
 The decode also refuses bursts that break the AXI4 rules with SLVERR and no
 TLP. These are FIXED bursts of more than 16 beats, WRAP bursts of other than 2,
-4, 8 or 16 beats and INCR bursts that run into a second 4 KB page. Without the
-check a FIXED read of 256 beats would take a tag per beat, hold all 248 read
-tags and wait for tags that only its own answer frees.
+4, 8 or 16 beats or from an address off their beat size, INCR bursts that run
+into a second 4 KB page, bursts of the reserved type 3 and beats of 128 bytes
+(size 7). Without the check a FIXED read of 256 beats would take a tag per
+beat, hold all 248 read tags and wait for tags that only its own answer frees.
+A read of type 3 would be cut into pieces as INCR but planned beat by beat as
+FIXED on the answer side, and would stall after its first beats. A write of
+type 3 would walk its beats as FIXED, and beats of 128 bytes would overrun the
+64-byte bus.
+
+A refused burst still reaches the write beat walk and the read planner, with
+its own type and size. The write only counts its W beats up to WLAST, and the
+read planner only counts beats for the all-ones answer, so neither uses the
+address walk or the read shape of such a burst.
 
 The check runs beside the window compare and is kept as a flag in the match
 register. The route picks SLVERR after a miss and before the window kind, so a
@@ -446,16 +456,21 @@ SLVERR within the timeout plus 64. ``test_queued_writes_healthy`` queues
 writes of up to 256 beats back to back with posted credits free at a timeout
 of 1,500 and checks that ``write_stalled`` never rises.
 
-``cocotb_outbound_illegal`` holds the tests of the burst rules, with the
-expected answers from the reference model. ``test_fixed_read_past_tags`` sends
-a FIXED read of 256 beats of 64 bytes to a live device at a timeout of 3,000
-and checks SLVERR without an MRd. ``test_bursts_outside_axi4`` sends FIXED
-bursts of 17 beats, INCR bursts across a 4 KB boundary and WRAP bursts of 1, 3
-and 12 beats, read and written, and checks SLVERR without a TLP. FIXED bursts
-of 16 beats, INCR bursts that end at the last byte of a page and a WRAP of 16
-beats must still reach the device, and FIXED bursts of 256 beats to a hole must
-get DECERR. In both tests a read on the same ID after each burst must return
-its data.
+``cocotb_outbound_illegal`` holds the tests of the burst rules. The unit
+testbench model refuses the same shapes, so the expected answers come from it.
+``test_fixed_read_past_tags`` sends a FIXED read of 256 beats of 64 bytes to a
+live device at a timeout of 3,000 and checks SLVERR without an MRd.
+``test_bursts_outside_axi4`` sends FIXED bursts of 17 beats, INCR bursts across
+a 4 KB boundary and WRAP bursts of 1, 3 and 12 beats, read and written, and
+checks SLVERR without a TLP. FIXED bursts of 16 beats, INCR bursts that end at
+the last byte of a page and a WRAP of 16 beats must still reach the device, and
+FIXED bursts of 256 beats to a hole must get DECERR.
+``test_reserved_unaligned_wide`` sends bursts of type 3, WRAP bursts from
+addresses off their beat size and bursts of 128-byte beats (INCR, FIXED and
+WRAP, up to 256 beats), read and written, and checks SLVERR without a TLP. WRAP
+bursts of 4-, 16- and 64-byte beats from aligned addresses must still reach the
+device, and a burst of type 3 and size 7 to a hole must get DECERR. In every
+test a read on the same ID after each burst must return its data.
 
 ``cocotb_outbound_narrow`` sends single INCR writes of 16-, 32- and 64-byte
 beats, 4 KB and shorter, aligned and unaligned, with and without strobe gaps,
