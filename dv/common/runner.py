@@ -89,19 +89,26 @@ class Model:
             [toplevel, self.sources, self.includes, sorted(self.parameters.items()),
              sorted(self.defines.items()), self.build_args], default=str).encode()).hexdigest()
 
+    def contents(self):
+        """Digest of the build settings and of every input file as it is now."""
+        digest = hashlib.sha256(self.key.encode())
+        for source in self.inputs:
+            digest.update(Path(source).read_bytes())
+        return digest.hexdigest()
+
+    # The stamp holds the digest taken before the build started, so an input
+    # edited while the model compiles makes the next run build again.
     def fresh(self):
         binary = self.build_dir / self.toplevel
         stamp = self.build_dir / "model.key"
-        if not binary.exists() or not stamp.exists() or stamp.read_text().strip() != self.key:
-            return False
-        built = binary.stat().st_mtime
-        return all(Path(source).stat().st_mtime < built for source in self.inputs)
+        return binary.exists() and stamp.exists() and stamp.read_text().strip() == self.contents()
 
     def compile(self):
         from cocotb_tools import runner as cocotb_runner
 
         stamp = self.build_dir / "model.key"
         stamp.unlink(missing_ok=True)
+        contents = self.contents()
         failed = BUILD / f"{self.build_dir.name}.build_failed"
         failed.unlink(missing_ok=True)
         cocotb_runner.MAX_PARALLEL_BUILD_JOBS = build_jobs(self.jobs)
@@ -121,7 +128,7 @@ class Model:
             # The mutant runs read this to tell a build error from a failing test
             failed.write_text(f"{self.toplevel}\n")
             raise
-        stamp.write_text(f"{self.key}\n")
+        stamp.write_text(f"{contents}\n")
 
     @contextmanager
     def ready(self):
