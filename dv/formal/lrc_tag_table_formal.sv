@@ -126,6 +126,9 @@ module lrc_tag_table_formal
     info.kind          = np_write_take ? KIND_NP_WRITE : np_read_take ? KIND_NP_READ : KIND_MEM_READ;
     info.length        = 6'(choice[4:3]) + 6'd1;  // short, so the ring reservation never binds
     info.byte_count    = 8'd4;
+    info.first_piece   = 1'b1;  // one piece per read
+    info.last_piece    = 1'b1;
+    info.read_pieces   = 9'd1;
     rd_take_valid      = read_take || np_read_take || (take_kind == 2'd1 && choice[2]);
     rd_take_np         = np_read_take;
     rd_take_phantom    = take_kind == 2'd1 && choice[2];

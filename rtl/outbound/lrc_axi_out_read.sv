@@ -198,12 +198,14 @@ module lrc_axi_out_read
   // The piece on offer is held in flops. While it waits for its tag and the
   // output, the piece after it is computed from its next address, and the
   // register moves on at the issue.
-  logic        started;  // pieces of this AR already taken
-  logic        phantom_mode;  // drain arrived halfway through the AR
-  logic        issue;
-  read_piece_t first_piece;
-  read_piece_t next_piece;
-  read_piece_t piece;
+  logic              started;  // pieces of this AR already taken
+  logic              phantom_mode;  // drain arrived halfway through the AR
+  logic              issue;
+  read_piece_t       first_piece;
+  read_piece_t       next_piece;
+  read_piece_t       piece;
+  logic        [8:0] read_pieces;  // upper bound for the whole AR
+  logic        [8:0] dec_pieces;
 
   lrc_axi_out_piece u_first_piece (
       .address  (dec.command.address[11:0]),
@@ -226,6 +228,24 @@ module lrc_axi_out_read
       piece <= first_piece;
     end else if (issue) begin
       piece <= next_piece;
+    end
+  end
+
+  // Pieces of the AR, counted by 128-byte blocks. A wrap that starts inside
+  // a block visits it twice, so two are added, which may be one too many.
+  always_comb begin
+    if (dec_shape.fixed) begin
+      dec_pieces = {1'b0, dec.command.len} + 9'd1;
+    end else if (dec_shape.wrap) begin
+      dec_pieces = 9'(dec_shape.wrap_last[11:7] - dec_shape.wrap_base[11:7]) + 9'd2;
+    end else begin
+      dec_pieces = 9'(dec_shape.walk_last[14:7] - {3'd0, dec.command.address[11:7]}) + 9'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gen_load) begin
+      read_pieces <= dec_pieces;
     end
   end
 
@@ -341,6 +361,9 @@ module lrc_axi_out_read
     take_info.byte_count    = piece.byte_count;
     take_info.length        = piece.length;
     take_info.beats         = piece.beats;
+    take_info.first_piece   = !started;
+    take_info.last_piece    = piece.last;
+    take_info.read_pieces   = read_pieces;
     if (route == ROUTE_NP) begin
       take_info.byte_count = 8'd4;
       take_info.length     = 6'd1;
@@ -493,6 +516,22 @@ module lrc_axi_out_read
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       take_valid && !take_phantom && !take_np |-> rd_tag_valid);
+
+  // the piece count of an AR is never exceeded
+  logic [8:0] pieces_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pieces_taken <= '0;
+    end else if (gen_pop) begin
+      pieces_taken <= '0;
+    end else if (issue) begin
+      pieces_taken <= pieces_taken + 9'd1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      issue && gen_route == ROUTE_MEM |-> pieces_taken < read_pieces);
 `endif
 
 endmodule

@@ -22,6 +22,11 @@ package lrc_outbound_pkg;
     return 9'((1 << (cpl_position_bits(ring_bytes) - DW_INDEX_BITS)) - 1);
   endfunction
 
+  // Completion records of the tag table, one per completion with data
+  function automatic int unsigned cpl_records(int unsigned num_tags);
+    return 4 * num_tags;
+  endfunction
+
   typedef logic [ID_BITS-1:0] axi_id_t;
 
   // ===========================================================================
@@ -62,6 +67,9 @@ package lrc_outbound_pkg;
     logic [5:0]    length;         // DW, 1 to 32
     logic [7:0]    beats;          // R beats this tag supplies, 1 to 128
     logic          vendor_id;      // configuration read of both Vendor ID bytes
+    logic          first_piece;    // memory read: no piece of its AR taken yet
+    logic          last_piece;
+    logic [8:0]    read_pieces;    // memory read: pieces of its AR, at most
   } tag_info_t;
 
   // An I/O or configuration write waiting for its tag

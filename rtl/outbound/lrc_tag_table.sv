@@ -83,10 +83,16 @@ module lrc_tag_table
   localparam int unsigned NP_BASE = READ_TAGS;
   localparam int unsigned RING_DW = CFG.cpl_ring_bytes / 4;
   localparam int unsigned NP_INDEX_BITS = (NP_TAGS > 1) ? $clog2(NP_TAGS) : 1;
-  localparam logic [RING_PTR_BITS-1:0] RESERVE_LIMIT = RING_PTR_BITS'(RING_DW - 2 * BLOCK_DW);
+  localparam int unsigned RECORDS = cpl_records(CFG.num_tags);
+  localparam int unsigned COUNT_BITS = $clog2(RECORDS) + 1;
+  localparam int signed RESERVE_LIMIT = RING_DW - 2 * BLOCK_DW;
+  localparam int signed RECORD_LIMIT = RECORDS - 2 * NP_TAGS;
 
   typedef logic [TAG_INDEX_BITS-1:0] tag_t;
   typedef logic [NP_INDEX_BITS-1:0] np_index_t;
+  typedef logic [COUNT_BITS-1:0] record_count_t;
+  typedef logic signed [RING_PTR_BITS:0] room_dw_t;
+  typedef logic signed [COUNT_BITS:0] room_records_t;
 
   // verilator lint_off UNUSEDSIGNAL
   // The prefix is checked by the lookup.
@@ -135,9 +141,16 @@ module lrc_tag_table
 
   assign flush = drain.link_reset;
 
-  // Ring space is reserved per tag before its read leaves.
-  logic [RING_PTR_BITS-1:0] reserved_dw;
-  logic                     collect;
+  // A read reserves ring space and records for all its pieces when its
+  // first piece takes a tag, and later pieces need only a free tag. A read
+  // that waits for room therefore holds no tag and no record.
+  logic          [RING_PTR_BITS-1:0] reserved_dw;
+  record_count_t                     reserved_records;
+  logic          [              8:0] held_pieces;  // reserved for pieces of the current read
+  room_dw_t                          room_dw;  // RESERVE_LIMIT less reserved and held DWs
+  room_records_t                     room_records;
+  logic                              room_ok;
+  logic                              collect;
   tag_t                     collect_tag;
   logic                     free_valid;
   tag_t                     free_head;
@@ -157,7 +170,12 @@ module lrc_tag_table
       .free_pop   (free_pop)
   );
 
-  assign rd_tag_valid = free_valid && reserved_dw <= RESERVE_LIMIT && !flush;
+  // Non-posted takes are not checked, so the rooms can go below zero.
+  assign room_ok = !room_dw[RING_PTR_BITS] && !room_records[COUNT_BITS] &&
+                   int'(room_dw) >= int'({rd_take_info.read_pieces, 5'd0}) &&
+                   int'(room_records) >= int'({rd_take_info.read_pieces, 1'b0});
+
+  assign rd_tag_valid = free_valid && (room_ok || !rd_take_info.first_piece) && !flush;
   assign rd_tag       = free_head;
   assign free_pop     = rd_take_valid && !rd_take_np && !rd_take_phantom;
 
@@ -377,6 +395,7 @@ module lrc_tag_table
   logic            record_pop;
   logic      [5:0] record_pop_length;
   ring_ptr_t       free_ptr;
+  logic            records_empty;
 
   lrc_tag_table_records #(
       .CFG(CFG)
@@ -394,7 +413,8 @@ module lrc_tag_table
       .life        (life),
       .pop         (record_pop),
       .pop_length  (record_pop_length),
-      .free_ptr    (free_ptr)
+      .free_ptr    (free_ptr),
+      .empty       (records_empty)
   );
 
   // Drain reaches the table a cycle after lrc_rx_tl, which clears its copy of
@@ -416,6 +436,12 @@ module lrc_tag_table
   logic [RING_PTR_BITS-1:0] returned_dw;
   logic [RING_PTR_BITS-1:0] returned_q;  // returns count a cycle late, which only holds tags back
   logic [RING_PTR_BITS-1:0] reserved_add;
+  logic                     read_piece;
+  logic [              8:0] held_from;
+  logic [              8:0] held_next;
+  logic [              2:0] records_add;
+  logic [              2:0] records_back;
+  logic [              2:0] records_back_q;
 
   lrc_tag_table_finish #(
       .CFG(CFG)
@@ -485,6 +511,48 @@ module lrc_tag_table
     end
   end
 
+  // RECORD COUNTS
+  // A read tag reserves two records and a non-posted tag one. What a tag
+  // did not use returns when it completes or is cancelled.
+  always_comb begin
+    records_add = '0;
+    if (rd_take_valid && !rd_take_phantom) begin
+      records_add = rd_take_np ? 3'd1 : 3'd2;
+    end
+    if (wr_take) begin
+      records_add = records_add + 3'd1;
+    end
+    if (rel_unfit && rel_data) begin
+      records_add = records_add + 3'd1;
+    end
+
+    records_back = 3'(record_pop);
+    if (rel_accept && rel_completes && !rel_crs_retry) begin
+      records_back = records_back + ((rel_tag >= tag_t'(NP_BASE)) ? 3'd1 : 3'd2) -
+                     3'(released[rel_tag]) - 3'(rel_data);
+    end
+    if (cancel_ok) begin
+      records_back = records_back + ((cancel_tag >= tag_t'(NP_BASE)) ? 3'd1 : 3'd2);
+    end
+  end
+
+  // HELD PIECES
+  // The first piece holds the bound of the whole read, and each piece takes
+  // one back. The last piece returns what an upper bound left over, and a
+  // phantom read holds nothing.
+  assign read_piece = rd_take_valid && !rd_take_np;
+
+  always_comb begin
+    held_from = held_pieces;
+    if (rd_take_info.first_piece) begin
+      held_from = rd_take_phantom ? 9'd0 : rd_take_info.read_pieces;
+    end
+    held_next = held_pieces;
+    if (read_piece) begin
+      held_next = (rd_take_info.last_piece || held_from == '0) ? 9'd0 : held_from - 9'd1;
+    end
+  end
+
   // ===========================================================================
   // STATE UPDATE
   // ===========================================================================
@@ -510,6 +578,11 @@ module lrc_tag_table
       to_free          <= '1;
       reserved_dw      <= '0;
       returned_q       <= '0;
+      reserved_records <= '0;
+      records_back_q   <= '0;
+      held_pieces      <= '0;
+      room_dw          <= room_dw_t'(RESERVE_LIMIT);
+      room_records     <= room_records_t'(RECORD_LIMIT);
       quarantine_count <= '0;
       np_next_valid    <= 1'b0;
       np_next          <= '0;
@@ -525,6 +598,11 @@ module lrc_tag_table
       to_free          <= '1;
       reserved_dw      <= '0;
       returned_q       <= '0;
+      reserved_records <= '0;
+      records_back_q   <= '0;
+      held_pieces      <= '0;
+      room_dw          <= room_dw_t'(RESERVE_LIMIT);
+      room_records     <= room_records_t'(RECORD_LIMIT);
       quarantine_count <= '0;
       np_next_valid    <= 1'b0;
       reissue_held     <= 1'b0;
@@ -616,6 +694,14 @@ module lrc_tag_table
       quarantine_count <= complete_valid ? count_released : count_kept;
       reserved_dw <= reserved_dw + reserved_add - returned_q;
       returned_q <= returned_dw;
+      reserved_records <= reserved_records + record_count_t'(records_add) - record_count_t'(records_back_q);
+      records_back_q <= records_back;
+      held_pieces <= held_next;
+      room_dw <= room_dw + room_dw_t'(returned_q) + room_dw_t'({held_pieces, 5'd0}) -
+                 room_dw_t'({held_next, 5'd0}) - room_dw_t'(reserved_add);
+      room_records <= room_records + room_records_t'(records_back_q) +
+                      room_records_t'({held_pieces, 1'b0}) - room_records_t'({held_next, 1'b0}) -
+                      room_records_t'(records_add);
 
       // next NP tag
       np_next_valid <= 1'b0;
@@ -721,8 +807,50 @@ module lrc_tag_table
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rel_take && rel_data && !rel_crs_retry |-> cpl_release.ring_pos == expected_pos);
 
+  // ring space and records
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reserved_dw <= RING_PTR_BITS'(RING_DW));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      reserved_records <= record_count_t'(RECORDS));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      int'(room_dw) == RESERVE_LIMIT - int'(reserved_dw) - int'({held_pieces, 5'd0}));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      int'(room_records) == RECORD_LIMIT - int'(reserved_records) - int'({held_pieces, 1'b0}));
+
+  // a read starts after the last piece of the one before, and never takes
+  // more pieces than it reserved
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      read_piece && rd_take_info.first_piece |-> held_pieces == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      read_piece && !rd_take_info.first_piece && !rd_take_phantom |-> held_pieces != '0);
+
+  // a completing tag used no more records than it reserved
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rel_accept && rel_completes && !rel_crs_retry |->
+      2'(released[rel_tag]) + 2'(rel_data) <= ((rel_tag >= tag_t'(NP_BASE)) ? 2'd1 : 2'd2));
+
+  // Returns reach the counts up to four cycles after the last tag is freed.
+  logic       idle;
+  logic [2:0] idle_cycles;
+
+  assign idle = allocated == '0 && held_pieces == '0 && records_empty && !record_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cycles <= '0;
+    end else if (!idle) begin
+      idle_cycles <= '0;
+    end else if (idle_cycles != 3'd4) begin
+      idle_cycles <= idle_cycles + 3'd1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      idle && idle_cycles == 3'd4 |-> reserved_dw == '0 && reserved_records == '0);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       r_consume_valid |-> allocated[r_consume_tag]);

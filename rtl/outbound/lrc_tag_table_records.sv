@@ -22,10 +22,11 @@ module lrc_tag_table_records
     // ring space given back
     output logic                      pop,
     output logic [               5:0] pop_length,
-    output ring_ptr_t                 free_ptr
+    output ring_ptr_t                 free_ptr,
+    output logic                      empty
 );
 
-  localparam int unsigned RECORDS = 4 * CFG.num_tags;  // see the bound in the unit document
+  localparam int unsigned RECORDS = cpl_records(CFG.num_tags);
   localparam int unsigned RECORD_BITS = $clog2(RECORDS);
   localparam int unsigned POS_BITS = cpl_position_bits(CFG.cpl_ring_bytes);
   localparam ring_ptr_t PTR_MASK = ring_ptr_t'((1 << (POS_BITS + 1)) - 1);  // position and wrap bit
@@ -94,6 +95,7 @@ module lrc_tag_table_records
                (record_at_head.dropped || !allocated[record_at_head.tag] ||
                 quarantined[record_at_head.tag] || life[record_at_head.tag] != record_at_head.life);
   assign pop_length = record_at_head.length;
+  assign empty      = record_head == record_tail;
 
   // ===========================================================================
   // POINTERS
