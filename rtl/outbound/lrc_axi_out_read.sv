@@ -198,14 +198,15 @@ module lrc_axi_out_read
   // The piece on offer is held in flops. While it waits for its tag and the
   // output, the piece after it is computed from its next address, and the
   // register moves on at the issue.
-  logic              started;  // pieces of this AR already taken
-  logic              phantom_mode;  // drain arrived halfway through the AR
-  logic              issue;
-  read_piece_t       first_piece;
-  read_piece_t       next_piece;
-  read_piece_t       piece;
-  logic        [8:0] read_pieces;  // upper bound for the whole AR
-  logic        [8:0] dec_pieces;
+  logic        started;  // pieces of this AR already taken
+  logic        phantom_mode;  // drain arrived halfway through the AR
+  logic        issue;
+  read_piece_t first_piece;
+  read_piece_t next_piece;
+  read_piece_t piece;
+
+  logic [8:0] read_pieces;  // upper bound for the whole AR
+  logic [8:0] dec_pieces;
 
   lrc_axi_out_piece u_first_piece (
       .address  (dec.command.address[11:0]),
