@@ -2,9 +2,7 @@ import pytest
 
 from top_runner import run_top
 
-KNOWN = {
-    "partial_read_freed_before_deadline": "KI-123: ring space held behind the read's own first record",
-}
+KNOWN = {}
 
 TESTS = [
     "partial_read_at_deadline",

@@ -34,16 +34,10 @@ def test_outbound_reduced():
         parameters={"REDUCED": 1}, test_dir=BUILD / "outbound_reduced_run")
 
 
-RING_HELD = "KI-123: a read waits for ring space that only its own answer frees"
-
-
 @pytest.mark.parametrize("testcase, reduced", [
-    pytest.param("test_ring_behind_own_record", False,
-                 marks=pytest.mark.xfail(reason=RING_HELD, strict=False)),
-    pytest.param("test_ring_behind_own_record_reduced", True,
-                 marks=pytest.mark.xfail(reason=RING_HELD, strict=False)),
-    pytest.param("test_records_behind_late_tag", False, marks=pytest.mark.xfail(
-        reason="KI-124: completion records overflow when answers come out of order", strict=False)),
+    ("test_ring_behind_own_record", False),
+    ("test_ring_behind_own_record_reduced", True),
+    ("test_records_behind_late_tag", False),
 ])
 def test_outbound_reserve(testcase, reduced):
     run("tb_outbound", "unit.outbound.cocotb_outbound_reserve", "outbound_reduced" if reduced else "outbound",
