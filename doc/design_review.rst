@@ -13,7 +13,8 @@ answer path, read before its parts were built, is DR-45 to DR-50, and DR-51
 to DR-53 were found while they were built. DR-54 to DR-65 were found at the
 block's ports by directed tests against the base specification, the AXI4
 specification and the register map, and while they were mended. DR-66 and
-DR-67 were found in the reduced configuration. The table keeps each fault, its severity, the fix
+DR-67 were found in the reduced configuration, and DR-68 and DR-69 by a
+review of the ring reservation that followed. The table keeps each fault, its severity, the fix
 now in the specification, and the test or run that covers it. A row whose
 covering test does not exist yet says so.
 
@@ -701,3 +702,32 @@ covering test does not exist yet says so.
        (``dv/top/test_top_reduced.py``); ``test_config_rules_slang``,
        ``test_config_rules_verilator`` (``dv/top/test_config_rules.py``);
        ``test_reduced_ring_lines`` (``dv/unit/outbound``)
+   * - DR-68
+     - Seven slow 4 KB reads and a 2 KB read hold 240 read tags, and a 4 KB
+       read to a fast target takes the last 8. Its completions arrive first,
+       so its first record is the oldest, and the slow answers queue behind
+       it with their ring space still reserved. A read tag was offered only
+       while at most 8,128 DWs were reserved, so the fast read stopped at 15
+       of its 32 pieces and waited for its own answer until its timeout. The
+       reduced configuration fails the same way with an 8 KB ring.
+     - high
+     - The first piece of a read reserves 32 DWs for every piece of its AR,
+       and later pieces need only a free tag. A read that waits for room
+       holds no tag, so no held record belongs to a read that is still
+       taking pieces.
+     - ``test_ring_behind_own_record``,
+       ``test_ring_behind_own_record_reduced`` (``dv/unit/outbound``);
+       ``partial_read_freed_before_deadline`` (``dv/top/test_top_partial.py``)
+   * - DR-69
+     - A 256-byte read has its first tag answered at once and its second
+       8,000 cycles late. Behind it, 1,200 quick 4-byte reads are answered
+       and their tags freed and taken again, but their records queue behind
+       the held first record. The 1,025th record overwrote one still in use.
+       The bound of two records per tag and life holds only for answers in
+       order.
+     - high
+     - The first piece of a read also reserves two records for every piece,
+       and a non-posted tag reserves one. Unused records return when the
+       tag completes or is cancelled, and the rest as the free pointer
+       passes them.
+     - ``test_records_behind_late_tag`` (``dv/unit/outbound``)

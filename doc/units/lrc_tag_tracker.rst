@@ -112,28 +112,82 @@ the cycle, so the per-tag flags of a take are enabled from the two registered
 heads (the FIFO head and the next non-posted tag), and the take only gates
 them.
 
-A read tag reserves its length in DWs when it is taken. Reserved DWs come back
-when the completion ring releases them, or at the tag's end for data that never
-came. A read tag is offered only while at most 8,128 DWs are reserved (two
-blocks of 32 DWs below the ring size), so the ring cannot overflow with two
-takes in flight.
+We reserve ring space and completion records per read, not per tag. When the
+first piece of an AR takes a read tag, the read reserves 32 DWs and two
+records for every piece it can have. Later pieces of the same AR are offered
+on a free tag alone. A read that waits for room therefore holds no tag and no
+record. Every record that the free pointer waits on belongs to a read that has
+taken all its pieces, and that read completes or times out without help from
+the reads behind it.
 
-DWs that a tag reserved but will never receive return when the tag
-completes, or at the cancel of a tag that was never sent. A tag that ends in
-any other way is complete by then, so the answer and timeout paths read no
-lengths.
+lrc_axi_out counts the pieces of an AR when it loads the AR and presents the
+count (``read_pieces``) with ``first_piece`` and ``last_piece`` in the take
+information, all from registers. The count is one per 128-byte block of an
+INCR burst, one per beat of a FIXED burst, and one more than the blocks of
+the wrap region for a WRAP burst. A wrap that starts on a block boundary has one
+piece less than that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Size
+     - First piece offered while room holds
+     - Reserved per read piece
+     - Reserved per non-posted tag
+   * - Ring DWs
+     - 8,192
+     - 32 per piece, room starts at 8,128
+     - its length
+     - 1 (reads only)
+   * - Records
+     - 1,024 (4 per tag)
+     - 2 per piece, room starts at 1,008
+     - 2
+     - 1
+
+The room left is kept as a register for each count and updated in the cycle
+of the take, so the offer compares registers and no adder sits in front of
+``rd_tag_valid``. Each update already contains every earlier take, so reads
+never go past the room. Non-posted requests take their tag without the check.
+At most ``np_write_tags`` of them are outstanding, so the margin of 64 DWs
+requires ``np_write_tags`` to be 64 or fewer, and the record margin is twice
+``np_write_tags``. The room registers are signed because these unchecked
+reservations can take them below zero. A copy that does not fit is counted as
+it is released, also without the check.
+
+Reservations come back as follows:
+
+- A piece that is taken turns 32 held DWs into its own length and gives the
+  rest back at once. Its two held records become the records of its tag.
+- The last piece gives back whatever the count held beyond the pieces taken.
+  Phantom pieces of an abandoned or drained read give back their share and
+  reserve nothing.
+- Reserved DWs return as the free pointer passes their records. DWs that
+  never arrive and records that a tag did not use return when the tag
+  completes, or at the cancel of a tag that was never sent. A tag that ends in
+  any other way is complete by then, so the answer and timeout paths read no
+  lengths.
+
+The configuration must let a lone 4 KB read (32 pieces) through, so the ring
+must hold at least 1,024 + 64 = 1,088 DWs, and ``4 * num_tags`` less twice
+``np_write_tags`` must be at least 64 records. The second follows from the
+rule of 32 read tags. It is asserted that neither count exceeds its size,
+that the rooms agree with the counts, that no read takes more pieces than it
+counted, and that both counts are zero once the tracker has been idle for four
+cycles.
 
 Completion records are kept in arrival order, one per completion with data,
 holding its length, its tag and the life bit of that tag (the bit flips at
 every take). The free pointer moves over the oldest record once its data is no
 longer wanted: the record was dropped as it came, or its tag has been freed,
 quarantined or taken again since. Ring space therefore returns in arrival
-order. There are 1,024 records. A record waits for the answers of the requests
-before its own, so each tag has at most two records of an older life and two
-of its current life. A tag that is taken twice while its old record waits
-behind an older one shows the same life bit again, and that record is then
-held until the new life ends. This delays the free pointer but never frees
-data early.
+order. A held oldest record keeps every later record, while their tags are
+freed and taken again behind it, so the number of records is bounded by the
+record reservation and not by the tags. A tag that is taken twice while its
+old record waits behind an older one shows the same life bit again, and that
+record is then held until the new life ends. This delays the free pointer but
+never frees data early.
 
 Completion checks
 -----------------
