@@ -144,8 +144,6 @@ module lrc_tag_table
   // A read reserves ring space and records for all its pieces when its
   // first piece takes a tag, and later pieces need only a free tag. A read
   // that waits for room therefore holds no tag and no record.
-  logic          [RING_PTR_BITS-1:0] reserved_dw;
-  record_count_t                     reserved_records;
   logic          [              8:0] held_pieces;  // reserved for pieces of the current read
   room_dw_t                          room_dw;  // RESERVE_LIMIT less reserved and held DWs
   room_records_t                     room_records;
@@ -436,12 +434,18 @@ module lrc_tag_table
   logic [RING_PTR_BITS-1:0] returned_dw;
   logic [RING_PTR_BITS-1:0] returned_q;  // returns count a cycle late, which only holds tags back
   logic [RING_PTR_BITS-1:0] reserved_add;
-  logic                     read_piece;
   logic [              8:0] held_from;
+  logic [              8:0] held_after;
   logic [              8:0] held_next;
   logic [              2:0] records_add;
   logic [              2:0] records_back;
   logic [              2:0] records_back_q;
+  room_dw_t                 room_dw_kept;
+  room_dw_t                 room_dw_taken;
+  room_dw_t                 room_dw_next;
+  room_records_t            room_records_kept;
+  room_records_t            room_records_taken;
+  room_records_t            room_records_next;
 
   lrc_tag_table_finish #(
       .CFG(CFG)
@@ -540,16 +544,44 @@ module lrc_tag_table
   // The first piece holds the bound of the whole read, and each piece takes
   // one back. The last piece returns what an upper bound left over, and a
   // phantom read holds nothing.
-  assign read_piece = rd_take_valid && !rd_take_np;
-
   always_comb begin
     held_from = held_pieces;
     if (rd_take_info.first_piece) begin
       held_from = rd_take_phantom ? 9'd0 : rd_take_info.read_pieces;
     end
-    held_next = held_pieces;
-    if (read_piece) begin
-      held_next = (rd_take_info.last_piece || held_from == '0) ? 9'd0 : held_from - 9'd1;
+    held_after = (rd_take_info.last_piece || held_from == '0) ? 9'd0 : held_from - 9'd1;
+    if (rd_take_np) begin
+      held_after = held_pieces;
+    end
+    held_next = rd_take_valid ? held_after : held_pieces;
+  end
+
+  // ROOM
+  // The take information comes from registers, so the room after a take is
+  // worked out ahead and the late take and release strobes only select.
+  always_comb begin
+    room_dw_kept  = room_dw + room_dw_t'(returned_q);
+    room_dw_taken = room_dw_kept + room_dw_t'({held_pieces, 5'd0}) - room_dw_t'({held_after, 5'd0});
+    if (!rd_take_phantom) begin
+      room_dw_taken = room_dw_taken - room_dw_t'(rd_take_info.length);
+    end
+    room_dw_next = rd_take_valid ? room_dw_taken : room_dw_kept;
+    if (rel_unfit && rel_data) begin
+      room_dw_next = room_dw_next - room_dw_t'(rel_length);
+    end
+
+    room_records_kept  = room_records + room_records_t'(records_back_q);
+    room_records_taken = room_records_kept + room_records_t'({held_pieces, 1'b0}) -
+                         room_records_t'({held_after, 1'b0});
+    if (!rd_take_phantom) begin
+      room_records_taken = room_records_taken - (rd_take_np ? room_records_t'(1) : room_records_t'(2));
+    end
+    room_records_next = rd_take_valid ? room_records_taken : room_records_kept;
+    if (wr_take) begin
+      room_records_next = room_records_next - room_records_t'(1);
+    end
+    if (rel_unfit && rel_data) begin
+      room_records_next = room_records_next - room_records_t'(1);
     end
   end
 
@@ -576,9 +608,7 @@ module lrc_tag_table
       end
       expired          <= '0;
       to_free          <= '1;
-      reserved_dw      <= '0;
       returned_q       <= '0;
-      reserved_records <= '0;
       records_back_q   <= '0;
       held_pieces      <= '0;
       room_dw          <= room_dw_t'(RESERVE_LIMIT);
@@ -596,9 +626,7 @@ module lrc_tag_table
       released         <= '0;
       expired          <= '0;
       to_free          <= '1;
-      reserved_dw      <= '0;
       returned_q       <= '0;
-      reserved_records <= '0;
       records_back_q   <= '0;
       held_pieces      <= '0;
       room_dw          <= room_dw_t'(RESERVE_LIMIT);
@@ -692,16 +720,11 @@ module lrc_tag_table
       end
 
       quarantine_count <= complete_valid ? count_released : count_kept;
-      reserved_dw <= reserved_dw + reserved_add - returned_q;
       returned_q <= returned_dw;
-      reserved_records <= reserved_records + record_count_t'(records_add) - record_count_t'(records_back_q);
       records_back_q <= records_back;
       held_pieces <= held_next;
-      room_dw <= room_dw + room_dw_t'(returned_q) + room_dw_t'({held_pieces, 5'd0}) -
-                 room_dw_t'({held_next, 5'd0}) - room_dw_t'(reserved_add);
-      room_records <= room_records + room_records_t'(records_back_q) +
-                      room_records_t'({held_pieces, 1'b0}) - room_records_t'({held_next, 1'b0}) -
-                      room_records_t'(records_add);
+      room_dw <= room_dw_next;
+      room_records <= room_records_next;
 
       // next NP tag
       np_next_valid <= 1'b0;
@@ -807,7 +830,27 @@ module lrc_tag_table
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rel_take && rel_data && !rel_crs_retry |-> cpl_release.ring_pos == expected_pos);
 
-  // ring space and records
+  // Reserved DWs and records are counted here as well, and the rooms are
+  // checked against the counts.
+  logic          [RING_PTR_BITS-1:0] reserved_dw;
+  record_count_t                     reserved_records;
+  logic                              read_piece;
+
+  assign read_piece = rd_take_valid && !rd_take_np;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_dw      <= '0;
+      reserved_records <= '0;
+    end else if (flush) begin
+      reserved_dw      <= '0;
+      reserved_records <= '0;
+    end else begin
+      reserved_dw      <= reserved_dw + reserved_add - returned_q;
+      reserved_records <= reserved_records + record_count_t'(records_add) - record_count_t'(records_back_q);
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reserved_dw <= RING_PTR_BITS'(RING_DW));
 
