@@ -585,6 +585,24 @@ module lrc_tag_table
     end
   end
 
+  // RESERVED COUNTS
+  // The rooms alone decide the offer. These counts are kept for the checks.
+  logic          [RING_PTR_BITS-1:0] reserved_dw;
+  record_count_t                     reserved_records;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_dw      <= '0;
+      reserved_records <= '0;
+    end else if (flush) begin
+      reserved_dw      <= '0;
+      reserved_records <= '0;
+    end else begin
+      reserved_dw      <= reserved_dw + reserved_add - returned_q;
+      reserved_records <= reserved_records + record_count_t'(records_add) - record_count_t'(records_back_q);
+    end
+  end
+
   // ===========================================================================
   // STATE UPDATE
   // ===========================================================================
@@ -830,26 +848,10 @@ module lrc_tag_table
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rel_take && rel_data && !rel_crs_retry |-> cpl_release.ring_pos == expected_pos);
 
-  // Reserved DWs and records are counted here as well, and the rooms are
-  // checked against the counts.
-  logic          [RING_PTR_BITS-1:0] reserved_dw;
-  record_count_t                     reserved_records;
-  logic                              read_piece;
+  // ring space and records
+  logic read_piece;
 
   assign read_piece = rd_take_valid && !rd_take_np;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserved_dw      <= '0;
-      reserved_records <= '0;
-    end else if (flush) begin
-      reserved_dw      <= '0;
-      reserved_records <= '0;
-    end else begin
-      reserved_dw      <= reserved_dw + reserved_add - returned_q;
-      reserved_records <= reserved_records + record_count_t'(records_add) - record_count_t'(records_back_q);
-    end
-  end
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reserved_dw <= RING_PTR_BITS'(RING_DW));
