@@ -2,7 +2,7 @@ lrc_tag_tracker
 ===============
 
 lrc_tag_tracker owns the 256 outbound tags and drives AXI R and B. It hands free
-tags to lrc_axi_out, reserves completion ring space for each read tag, checks
+tags to lrc_axi_out, reserves completion ring space for each read, checks
 the completions that lrc_rx_tl looks up, records where released completions
 landed in the completion ring, and answers every ticket from lrc_axi_out. R
 and B follow AXI order per ID. Completion timeouts,
@@ -1210,11 +1210,11 @@ Python model of the rules above.
    * - ``test_copy_for_reused_tag``
      - an old copy of a piece released after its tag was freed and taken by a read of the same shape (expected failure)
    * - ``test_ring_behind_own_record``
-     - seven 4 KB reads and a 2 KB read to a device that answers 2,000 cycles late hold all read tags but eight, and a 4 KB read on another ID takes those eight from a fast target, so its completions arrive first. Timeout 10,000, every read OKAY with data and no timeout report (expected failure)
+     - seven 4 KB reads and a 2 KB read to a device that answers 2,000 cycles late hold all read tags but eight, and a 4 KB read on another ID takes those eight from a fast target, so its completions arrive first. The 4 KB read waits at its first piece until the late answers free room. Timeout 10,000, every read OKAY with data and no timeout report
    * - ``test_ring_behind_own_record_reduced`` (``LRC_FORMAL_CONFIG``)
-     - reads answered 1,500 cycles late reserve one tag more than lets a 4 KB read on another ID take its last piece below the offer limit, with every count taken from the configuration. Timeout 8,000, every read OKAY with data (expected failure). The test fails at once when the configuration cannot carry a 4 KB read
+     - reads answered 1,500 cycles late reserve so much of the ring that a 4 KB read on another ID cannot take all its pieces at once, with every count taken from the configuration. Timeout 8,000, every read OKAY with data. The test fails at once when the configuration cannot carry a 4 KB read
    * - ``test_records_behind_late_tag``
-     - a 256-byte read whose second tag is answered 8,000 cycles late, then 1,200 one-beat 4-byte reads on another ID answered within 40 cycles, more than the 1,024 completion records. Every read OKAY with data and no assertion (expected failure)
+     - a 256-byte read whose second tag is answered 8,000 cycles late, then 1,200 one-beat 4-byte reads on another ID answered within 40 cycles, more than the 1,024 completion records. Every read OKAY with data and no assertion
    * - ``test_expiry_behind_queue_sent``
      - 40 completed reads wait behind RREADY low while eight reads to a dead device, sent, reach their deadlines. Each timeout is reported by its AR plus the timeout, and the k-th tag is quarantined by the k-th due time. Then every answer is checked and the late completions end the quarantine
    * - ``test_expiry_behind_queue_unsent``
@@ -1275,6 +1275,5 @@ length, so it is released as the new request's data, and the real completion
 is then dropped as unexpected. Nothing in the completion tells the two lives
 of the tag apart.
 
-Not run here: the completion ring reservation limit (the tests never reserve
-more than 7,936 DWs). The formal configuration is run only by
-``test_reduced_ring_lines``.
+The formal configuration is run by ``test_reduced_ring_lines`` and
+``test_ring_behind_own_record_reduced``.
