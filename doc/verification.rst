@@ -561,9 +561,10 @@ coverage notes describe.
      - none
      - where requests meet
    * - ``partial_read_at_deadline``
-     - Timeout 3,000 and STORM_THRESHOLD 0. Reads of 4 KB, 2 KB and 512
-       bytes on IDs 0 to 3, 200 cycles apart, to a range the device never
-       answers, hold all but 24 or 4 of the 248 read tags. A 4 KB read on ID
+     - Timeout 3,000 and STORM_THRESHOLD 0. Reads of 4,032 bytes (4 KB less
+       half a block) and one of 3,520 bytes on IDs 0 to 3, 200 cycles apart,
+       to a range the device never answers, hold all but 24 or 28 of the 248
+       read tags and leave ring room for a 4 KB read. A 4 KB read on ID
        8 to a range that the device answers at once then takes the rest and
        waits for more tags until its expiry. Every read gets SLVERR with all-ones within its AR plus
        timeout plus 64. CPL_TIMEOUT must be clear just before the earliest
@@ -571,7 +572,7 @@ coverage notes describe.
        AR plus the timeout, so each read is reported once and in its own
        window. No MRd of the 4 KB read may leave after its answer. The late
        completions, sent once every read is answered, set UNEXPECTED_CPL.
-       Eight 4 KB reads then hold all 248 read tags at once, each tag seen,
+       Eight reads of 4,032 bytes then hold all 248 read tags at once, each tag seen,
        and return the device's bytes
      - none
      - answer bound, completion timeout
@@ -579,7 +580,7 @@ coverage notes describe.
      - As ``partial_read_at_deadline``, with the 4 KB read's own MRds
        answered 40, 12 or 4 cycles before its expiry (its AR plus the timeout
        less 72), at it, or 4, 12 or 40 cycles after it, each with 24 and with
-       4 tags left. The 4 KB read gets SLVERR on every beat each time
+       28 tags left. The 4 KB read gets SLVERR on every beat each time
      - none
      - answer bound, completion timeout
    * - ``partial_read_deadline_sweep_rready``

@@ -22,10 +22,13 @@ REPORT_BEFORE = 12
 REPORT_AFTER = 16
 LATE_AFTER = 20                  # late completion of a dead read, after its AR plus the timeout
 
-# Dead reads of each round and the read tags they leave
-LEAVE_24 = (PAGE,) * 7
-LEAVE_25 = (PAGE,) * 6 + (PAGE - BLOCK,)
-LEAVE_4 = (PAGE,) * 7 + (2048, 512)
+# Dead reads of each round and the read tags they leave. A read takes its
+# first tag only when the ring holds 32 DWs for each of its pieces, so every
+# dead read ends with a half block. The 4 KB read then still finds room.
+SHORT_PAGE = PAGE - BLOCK // 2
+LEAVE_24 = (SHORT_PAGE,) * 7
+LEAVE_25 = (SHORT_PAGE,) * 6 + (SHORT_PAGE - BLOCK,)
+LEAVE_28 = (SHORT_PAGE,) * 6 + (SHORT_PAGE - 4 * BLOCK,)
 
 
 def block_of(raw):
@@ -277,7 +280,7 @@ class PartialRun:
         tb = self.tb
         reads = []
         for position, axi_id in enumerate(BATCH_IDS):
-            read = plan_read(tb, position, axi_id, BATCH_BASE + PAGE * position, PAGE, None)
+            read = plan_read(tb, position, axi_id, BATCH_BASE + PAGE * position, SHORT_PAGE, None)
             await self.issue(read, f"tag cycle read {position}", False)
             reads.append(read)
 
@@ -323,7 +326,7 @@ async def partial_read_at_deadline(dut):
     run = PartialRun(Testbench(dut))
     await run.start()
     await run.round(0, LEAVE_24)
-    await run.round(1, LEAVE_4)
+    await run.round(1, LEAVE_28)
     await run.every_tag()
     await run.finish()
 
@@ -337,7 +340,7 @@ async def deadline_sweep(dut, offsets, backpressure):
     """The 4 KB read's own MRds answered just before, at and just after its expiry."""
     run = PartialRun(Testbench(dut), backpressure)
     await run.start()
-    cases = [(offset, dead_sizes) for offset in offsets for dead_sizes in (LEAVE_24, LEAVE_4)]
+    cases = [(offset, dead_sizes) for offset in offsets for dead_sizes in (LEAVE_24, LEAVE_28)]
     for index, (offset, dead_sizes) in enumerate(cases):
         due = (lambda accepted, offset=offset: accepted + TIMEOUT - 8 - FULL_BEATS + offset)
         run.tb.log.info("round %d: the 4 KB read's completions sent %+d cycles from its expiry, %d tags left", index,
