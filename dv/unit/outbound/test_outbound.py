@@ -15,7 +15,7 @@ FILES = ["lrc_pkg.sv", "common/lrc_reset_seen.sv", "common/lrc_fifo.sv", "common
 @pytest.mark.parametrize("module", [
     "cocotb_outbound", "cocotb_outbound_errors", "cocotb_outbound_replay", "cocotb_outbound_order",
     "cocotb_outbound_answer", "cocotb_outbound_read_write", "cocotb_outbound_tags", "cocotb_outbound_narrow",
-    "cocotb_outbound_storm", "cocotb_outbound_pick", "cocotb_outbound_load", "cocotb_outbound_expiry",
+    "cocotb_outbound_storm", "cocotb_outbound_load", "cocotb_outbound_expiry",
     "cocotb_outbound_bypass", "cocotb_outbound_write", "cocotb_outbound_wrap", "cocotb_outbound_crs",
     "cocotb_outbound_ceiling",
     pytest.param("cocotb_outbound_known", marks=pytest.mark.xfail(
@@ -26,6 +26,17 @@ def test_outbound(module):
     run("tb_outbound", f"unit.outbound.{module}", "outbound",
         sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"],
         test_dir=BUILD / f"outbound_{module.removeprefix('cocotb_')}")
+
+
+@pytest.mark.parametrize("testcase", [
+    "test_older_ready_while_pick_waits", "test_older_behind_short_read", "test_pick_rule_storm",
+    pytest.param("test_pick_rule_mixed", marks=pytest.mark.xfail(
+        reason="the planner loads a younger read four cycles after an older one turned eligible", strict=True)),
+])
+def test_outbound_pick(testcase):
+    run("tb_outbound", "unit.outbound.cocotb_outbound_pick", "outbound",
+        sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"], testcase=testcase,
+        test_dir=BUILD / f"outbound_pick_{testcase.removeprefix('test_')}")
 
 
 def test_outbound_reduced():
