@@ -31,7 +31,7 @@ def test_outbound(module):
 @pytest.mark.parametrize("testcase", [
     "test_older_ready_while_pick_waits", "test_older_behind_short_read", "test_pick_rule_storm",
     pytest.param("test_pick_rule_mixed", marks=pytest.mark.xfail(
-        reason="the planner loads a younger read four cycles after an older one turned eligible", strict=True)),
+        reason="KI-123: the planner loads a younger read four cycles after an older one turned eligible", strict=True)),
 ])
 def test_outbound_pick(testcase):
     run("tb_outbound", "unit.outbound.cocotb_outbound_pick", "outbound",
