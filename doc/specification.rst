@@ -174,15 +174,17 @@ therefore carry the largest read by itself. That read is a 4 KB INCR burst,
 which ``lrc_axi_out`` cuts into 32 pieces of at most 32 DWs, one per
 128-byte block. Completions are advertised infinite (see Flow control), so
 the receive side must also hold every completion that the tags can draw.
-``lrc_pkg`` derives three rules from the struct, and ``lrc_top`` stops
+``lrc_pkg`` derives four rules from the struct, and ``lrc_top`` stops
 elaboration with ``$fatal`` when one is broken:
 
+- ``num_tags`` is a power of two, because the tag flags are indexed by the
+  low bits of the wire tag.
 - There are at least 32 read tags (``num_tags`` less ``np_write_tags``).
-- The completion ring holds at least 1,056 DWs plus one DW per non-posted
-  tag. ``lrc_tag_tracker`` offers a read tag only while no more than the
-  ring size less 64 DWs is reserved, and a non-posted read reserves its one
-  DW without that limit. The 32nd piece of a 4 KB read is thus still offered
-  while its 31 other pieces and every non-posted read are reserved.
+- The completion ring holds at least 1,088 DWs, and there are at most 64
+  non-posted tags. ``lrc_tag_tracker`` reserves 32 DWs for every piece of a
+  read when its first piece takes a tag, and only while the ring less 64 DWs
+  has that room. A non-posted request reserves its one DW without the check,
+  so the 64 DWs cover them. A 4 KB read alone thus always finds room.
 - ``cpl_hdr_depth`` is at least twice the read tags plus the non-posted
   tags. A piece lies in one 128-byte block, so at the 64-byte read completion
   boundary it draws at most two completions, and a non-posted request draws

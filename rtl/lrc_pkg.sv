@@ -91,7 +91,7 @@ package lrc_pkg;
   // largest read on its own: a 4 KB INCR burst, one piece per 128-byte block.
   localparam int unsigned MAX_READ_PIECES = 32;
   localparam int unsigned PIECE_DW = 32;  // one 128-byte block
-  localparam int unsigned RESERVE_MARGIN_DW = 2 * PIECE_DW;  // ring DWs kept back for two takes in flight
+  localparam int unsigned RESERVE_MARGIN_DW = 64;  // ring DWs kept back for non-posted requests
 
   function automatic int unsigned cfg_read_tags(input lrc_config_t cfg);
     return cfg.num_tags - cfg.np_write_tags;
@@ -102,12 +102,12 @@ package lrc_pkg;
     return cfg.num_tags >= cfg.np_write_tags + MAX_READ_PIECES;
   endfunction
 
-  // The last piece is offered only while at most ring DWs less the margin are
-  // reserved. Non-posted reads reserve one DW each and are never held back, so
-  // they count against the same room.
+  // A read's first piece reserves 32 DWs for every piece of it, and only
+  // while the ring less the margin has that room. Non-posted requests
+  // reserve one DW each without the check, so the margin must cover them.
   function automatic bit cfg_cpl_ring_ok(input lrc_config_t cfg);
-    return cfg.cpl_ring_bytes / 4 >=
-        (MAX_READ_PIECES - 1) * PIECE_DW + cfg.np_write_tags + RESERVE_MARGIN_DW;
+    return cfg.cpl_ring_bytes / 4 >= MAX_READ_PIECES * PIECE_DW + RESERVE_MARGIN_DW &&
+        cfg.np_write_tags <= RESERVE_MARGIN_DW;
   endfunction
 
   // At the 64-byte RCB a piece draws two completions at most, and a

@@ -12,13 +12,13 @@ TOP = "lrc_config_rules_tb"
 
 NUM_TAGS = "lrc_top: 48 tags, not a power of two"
 READ_TAGS = "lrc_top: 30 read tags, a 4 KB read takes 32"
-CPL_RING = "lrc_top: 4096-byte completion ring, too small for a 4 KB read"
+CPL_RING = "lrc_top: 4096-byte completion ring with 2 non-posted tags, too small for a 4 KB read"
 CPL_QUEUE = "lrc_top: 64 completion queue entries, tags draw 126"
 
 # sizes of LRC_FORMAL_CONFIG before the rules, which break all three
 OLD_SIZES = {"NUM_TAGS": 8, "CPL_RING_BYTES": 1024, "CPL_HDR_DEPTH": 8}
 OLD_MESSAGES = ["lrc_top: 6 read tags, a 4 KB read takes 32",
-                "lrc_top: 1024-byte completion ring, too small for a 4 KB read",
+                "lrc_top: 1024-byte completion ring with 2 non-posted tags, too small for a 4 KB read",
                 "lrc_top: 8 completion queue entries, tags draw 14"]
 ALL_MESSAGES = [NUM_TAGS, READ_TAGS, CPL_RING, CPL_QUEUE] + OLD_MESSAGES
 

@@ -53,7 +53,8 @@ module lrc_top
   end
 
   if (!cfg_cpl_ring_ok(CFG)) begin : g_cpl_ring_check
-    $fatal(1, "lrc_top: %0d-byte completion ring, too small for a 4 KB read", CFG.cpl_ring_bytes);
+    $fatal(1, "lrc_top: %0d-byte completion ring with %0d non-posted tags, too small for a 4 KB read",
+           CFG.cpl_ring_bytes, CFG.np_write_tags);
   end
 
   if (!cfg_cpl_queue_ok(CFG)) begin : g_cpl_queue_check
