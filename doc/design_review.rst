@@ -693,10 +693,11 @@ covering test does not exist yet says so.
        ``lrc_tag_order`` fails. Any configuration with fewer read tags or
        less ring than one 4 KB read has this deadlock.
      - high
-     - Every configuration must have 32 read tags and a completion ring in
-       which the last piece of a 4 KB read is still offered with the other
-       31 and every non-posted read reserved. ``lrc_top`` stops elaboration
-       otherwise. ``LRC_FORMAL_CONFIG`` has 62 read tags and an 8 KB ring.
+     - Every configuration must have 32 read tags and a completion ring of
+       at least 1,088 DWs with at most 64 non-posted tags, so that a 4 KB
+       read alone finds room for its reservation (DR-69). ``lrc_top`` stops
+       elaboration otherwise. ``LRC_FORMAL_CONFIG`` has 62 read tags and an
+       8 KB ring.
      - ``reduced_read_thirteen_beats``, ``reduced_read_4kb``,
        ``reduced_read_thirteen_beats_slow_device``
        (``dv/top/test_top_reduced.py``); ``test_config_rules_slang``,
