@@ -35,6 +35,11 @@ module lrc_ring_pairs
   // Line L sits in bank L[0] at row L/2. The odd bank always reads row L/2,
   // and the even bank reads the row after it when L is odd, wrapping at the
   // ring end.
+  //
+  // Both rows are forced to zero without a read, so the line bits of the read
+  // port load only these gates and the row adder. Unit synthesis sizes the
+  // tracker's output for one light load, too weak for the read address pins
+  // of every macro of a bank.
   logic [     LINE_BITS-1:0] read_line;
   logic [BANK_ADDR_BITS-1:0] read_row                                   [BANKS];
   logic                      read_pending;
@@ -42,8 +47,8 @@ module lrc_ring_pairs
   logic                      second_pending;
 
   assign read_line   = read.line[LINE_BITS-1:0];
-  assign read_row[1] = read_line[LINE_BITS-1:1];
-  assign read_row[0] = read_line[LINE_BITS-1:1] + BANK_ADDR_BITS'(read_line[0]);
+  assign read_row[1] = read.valid ? read_line[LINE_BITS-1:1] : '0;
+  assign read_row[0] = read.valid ? read_line[LINE_BITS-1:1] + BANK_ADDR_BITS'(read_line[0]) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
