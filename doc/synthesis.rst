@@ -285,15 +285,15 @@ The table below gives every unit, the glue and the linked full design of
 this version, at the slow corner, with the speed script and the flop array
 limit of the flow (4,096 bits). The slack is in picoseconds, and times are
 wall-clock minutes on a shared machine. One ``make synth``
-(``LRC_SYNTH_JOBS=2``) synthesized every unit. The tag tracker and
-``lrc_axi_out``, whose reset and WVALID paths it showed failing, were then
-changed and brought up to date by ``make synth`` with ``LRC_SYNTH_ONLY`` in
-the same build folder, and the full design was timed again there. The
-sources of the other units did not change in between, so every netlist
-belongs to this version. The release of the reset is timed in every run:
-each unit's recovery checks from its ``rst_n`` port have 950.5 ps or more to
-spare, and the glue's release reaches every unit's ``rst_n`` pin with
-812.1 ps to spare (``u_rst_sync`` to ``u_axi_in``).
+(``LRC_SYNTH_JOBS=2``) synthesized every unit. ``lrc_rx_tl``, whose
+completion ring read it showed failing in the full design, was then changed
+and brought up to date by ``LRC_SYNTH_ONLY=lrc_rx_tl make synth`` in the same
+build folder, and the full design was timed again there. The sources of the
+other units did not change in between, so every netlist belongs to this
+version. The release of the reset is timed in every run: each unit's
+recovery checks from its ``rst_n`` port have 950.5 ps or more to spare, and
+the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
+(``u_rst_sync`` to ``u_axi_in``).
 
 .. list-table::
    :header-rows: 1
@@ -314,7 +314,7 @@ spare, and the glue's release reaches every unit's ``rst_n`` pin with
      - 0.0
      - 0
      - 513.6
-     - 4
+     - 6
      - met
    * - ``lrc_dl_tx``
      - 135,255
@@ -323,7 +323,7 @@ spare, and the glue's release reaches every unit's ``rst_n`` pin with
      - 0.0
      - 0
      - 347.1
-     - 7
+     - 13
      - met
    * - ``lrc_tx_tl``
      - 70,106
@@ -332,16 +332,16 @@ spare, and the glue's release reaches every unit's ``rst_n`` pin with
      - 0.0
      - 0
      - 669.7
-     - 3
+     - 5
      - met
    * - ``lrc_rx_tl``
-     - 293,831
-     - 70,970.7
-     - 8.8
+     - 295,276
+     - 71,263.7
+     - 15.2
      - 0.0
      - 0
-     - 141.2
-     - 14
+     - 197.7
+     - 31
      - met
    * - ``lrc_tag_tracker``
      - 416,272
@@ -350,7 +350,7 @@ spare, and the glue's release reaches every unit's ``rst_n`` pin with
      - -4.1
      - 1
      - 17.3
-     - 21
+     - 33
      - ports only
    * - ``lrc_axi_out``
      - 84,213
@@ -359,7 +359,7 @@ spare, and the glue's release reaches every unit's ``rst_n`` pin with
      - 0.0
      - 0
      - 524.7
-     - 6
+     - 10
      - met
    * - ``lrc_dl_rx``
      - 62,424
@@ -368,7 +368,7 @@ spare, and the glue's release reaches every unit's ``rst_n`` pin with
      - 0.0
      - 0
      - 978.1
-     - 4
+     - 12
      - met
    * - ``lrc_order``
      - 5,849
@@ -395,7 +395,7 @@ spare, and the glue's release reaches every unit's ``rst_n`` pin with
      - 0.0
      - 0
      - 1,108.8
-     - 1
+     - 2
      - met
    * - ``lrc_cfg``
      - 5,064
@@ -407,35 +407,38 @@ spare, and the glue's release reaches every unit's ``rst_n`` pin with
      - 1
      - met
    * - full design (``lrc_top``)
-     - 1,176,650
-     - 228,680.7
-     - -232.4
-     - -8,524.6
-     - 96
-     - -232.4
+     - 1,178,095
+     - 228,972.7
+     - 17.3
+     - 0.0
+     - 0
+     - 17.3
      - -
-     - missed
+     - met
 
 Ten units meet 1.876 ns with their ports. The tag tracker meets between
 registers (17.3 ps) and misses by 4.1 ps at one port, from its drain
-register to ``rd_tag_valid`` (7 levels, KI-29). The full design misses by
-232.4 ps on 96 endpoints, and every one of them ends in the completion ring
-of ``lrc_rx_tl``: the table's query hit register in the tracker through the
-planner's ring lines and ``cpl_ring_read`` into the read row register and
-read enables of the ring banks (24 levels). The path inside the tracker from
-``reissue_valid`` through the release lookahead, which missed by 160.5 ps in
-the run before, now meets, and the worst path there has 17.3 ps to spare
-(43 levels). Every other path across units meets.
+register to ``rd_tag_valid`` (7 levels, KI-29). The full design meets with
+17.3 ps to spare, and its worst path is that tracker path from the release
+lookahead into the quarantine flags of the tag table (43 levels).
 
-In the first run of this version the tracker missed by 419.4 ps from
-``rst_n`` through the release ready of the tag table into the tag flags (31
-levels), because the table used ``rst_n`` as data, and ``lrc_axi_out`` by
-78.5 ps from WVALID into the deadline counters of its write tickets. Both
-now start from a register. The run before this version, made while
-``rst_n`` was a false path, gave -215.9 ps on 635 endpoints for the full
-design, and the runs before it -340.3, -458.7 and -2,089.8 ps. The worst
-path that ends in each unit is listed per submodule in ``timing.log`` (lines
-starting ``lrc_module``).
+The completion ring read, from the table's query hit register in the
+tracker through the planner's ring lines and ``cpl_ring_read`` into the read
+row register and read enables of the ring banks, missed by 232.4 ps on 96
+endpoints in the first ``make synth`` (24 levels). Most of that path was
+load, not logic. The line bits of ``cpl_ring_read`` went straight to the
+read address pins of the 18 register file macros of the odd bank, and the
+planner's last gate, sized by its own unit run for one light load, took
+600.3 ps to drive 22 loads. A NOR2 in ``lrc_rx_tl`` then took 306.4 ps to
+drive the read enables of one macro row. The bank rows are now forced to
+zero without a read, so the port bits load only a few gates. After that
+change every register path that ends in ``lrc_rx_tl`` has 197.7 ps or more
+to spare in the full design, and so does the completion ring read, which
+``timing.log`` does not list on its own.
+
+Earlier versions gave -215.9, -340.3, -458.7 and -2,089.8 ps for the full
+design. The worst path that ends in each unit is listed per submodule in
+``timing.log`` (lines starting ``lrc_module``).
 
 Unit runs
 ---------
@@ -556,14 +559,14 @@ bit indices dropped.
      - ``u_read.next_dw``
      - ``u_read.next_dw``
    * - ``lrc_dl_tx``
-     - 104.2
-     - 19
-     - ``u_replay.next_seq``
+     - 88.2
+     - 15
+     - ``u_buffer.read_pos``
      - ``replay_empty``
    * - ``lrc_dl_tx`` (register)
-     - 321.5
-     - 31
-     - ``u_pack.desc_read``
+     - 347.1
+     - 29
+     - ``u_buffer.loaded``
      - ``u_buffer.read_pos``
    * - ``lrc_tx_tl``
      - 36.7
@@ -576,42 +579,42 @@ bit indices dropped.
      - ``u_issue.stage``
      - ``u_issue.u_out.u_fifo.entries``
    * - ``lrc_rx_tl``
-     - 85.5
-     - 7
-     - ``u_store.u_np_queue.front_read``
-     - ``np_head``
+     - 15.2
+     - 20
+     - ``u_store.u_cpl_queue.ram_head``
+     - ``receive_empty``
    * - ``lrc_rx_tl`` (register)
-     - 262.7
-     - 29
+     - 197.7
+     - 28
      - ``write_rollback``
-     - ``u_posted_ring.g_lines.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/addr_in``
+     - ``u_posted_ring.g_lines.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/ce_in``
    * - ``lrc_tag_tracker``
-     - -17.4
-     - 31
-     - ``cpl_release``
-     - ``u_read.u_busy_reads/read_taken``
+     - -4.1
+     - 7
+     - ``drain_q``
+     - ``rd_tag_valid``
    * - ``lrc_tag_tracker`` (register)
-     - 31.8
-     - 35
+     - 17.3
+     - 43
      - ``u_ahead/rel_tag``
-     - ``u_read.u_busy_reads/read_taken``
+     - ``u_table/quarantined``
    * - ``lrc_axi_out``
-     - 78.4
-     - 19
+     - 50.6
+     - 20
      - ``p_ready``
      - ``u_write.run_data``
    * - ``lrc_axi_out`` (register)
-     - 430.6
+     - 524.7
      - 29
      - ``u_write.emit_remaining``
      - ``u_write.run_data``
    * - ``lrc_dl_rx``
-     - 127.5
+     - 175.2
      - 3
      - ``u_dllp.dl_state``
      - ``dllp_request``
    * - ``lrc_dl_rx`` (register)
-     - 869.8
+     - 978.1
      - 18
      - ``u_frame.stream``
      - ``u_lookup.cpl_lookup``
@@ -626,45 +629,45 @@ bit indices dropped.
      - ``arrival_q``
      - ``ido_table``
    * - ``lrc_err``
-     - 214.8
+     - 213.2
      - 2
-     - ``root_command``
+     - ``root_status``
      - ``err_interrupt``
    * - ``lrc_err`` (register)
-     - 883.7
-     - 19
+     - 925.5
+     - 18
      - ``report_q``
-     - ``storm_count``
+     - ``storm_timer``
    * - ``lrc_regs``
      - 63.6
      - 2
      - ``settings``
      - ``settings``
    * - ``lrc_regs`` (register)
-     - 1113.7
-     - 14
+     - 1,108.8
+     - 13
      - ``offset``
-     - ``cpl_timeout``
+     - ``corrected_count``
    * - ``lrc_cfg``
-     - 230.6
+     - 234.2
      - 2
-     - ``device_control``
+     - ``root_control``
      - ``err_control``
    * - ``lrc_cfg`` (register)
-     - 1274.5
+     - 1,279.4
      - 8
      - ``cfg_settings``
      - ``io_limit_upper``
    * - full design
-     - -215.9
-     - 24
-     - ``u_tag_tracker/u_table/u_query.base1_hit``
-     - ``u_rx_tl/u_cpl_ring.g_pairs.u_pairs.g_bank.u_regfile.g_macros.read_row_q``
+     - 17.3
+     - 43
+     - ``u_tag_tracker/u_ahead/rel_tag``
+     - ``u_tag_tracker/u_table/quarantined``
    * - full design (register)
-     - -215.9
-     - 24
-     - ``u_tag_tracker/u_table/u_query.base1_hit``
-     - ``u_rx_tl/u_cpl_ring.g_pairs.u_pairs.g_bank.u_regfile.g_macros.read_row_q``
+     - 17.3
+     - 43
+     - ``u_tag_tracker/u_ahead/rel_tag``
+     - ``u_tag_tracker/u_table/quarantined``
 
 Paths that were fixed
 ---------------------
@@ -706,6 +709,13 @@ what became of them:
      - -339.0 ps, 46 levels
      - not among the failing paths (register WNS of the unit +520.7 ps)
      - AR through its own decode stage, next piece worked out a cycle ahead
+   * - Tag table query hit through the planner's ring lines and
+       ``cpl_ring_read`` into the completion ring read row and enables
+     - -232.4 ps, 24 levels (``make synth``, full design)
+     - 197.7 ps or more (``LRC_SYNTH_ONLY=lrc_rx_tl make synth``, full
+       design)
+     - Bank rows forced to zero without a read, so the port bits no longer
+       drive the macro read address pins
    * - ``lrc_tag_tracker`` answer planner and release into the tag table
      - no figure (run not finished)
      - -534.1 ps register to register
