@@ -2034,6 +2034,18 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        pick has not been found. The answer bound argument of the
        specification counts three cycles for the pick, so it may be one
        cycle short in this case.
+   * - KI-124
+     - A device that sends copies of a completion while its tag is still
+       outstanding can take completion ring space, completion records and
+       completion queue entries that no reservation covers. A copy passes the
+       lookup before the first is released, so it is stored, and it is only
+       dropped at its release. The ring, the records and the queue are sized
+       for what the tags can draw, so a stream of such copies can fill them.
+     - defect
+     - Found by reasoning while the ring and records were given a reservation
+       per read, and not tested. Copies of one completion are outside the
+       base specification, and what the block does when the ring, the
+       records or the queue then overflow has not been checked.
 
 Not covered
 -----------
