@@ -13,7 +13,7 @@ answer path, read before its parts were built, is DR-45 to DR-50, and DR-51
 to DR-53 were found while they were built. DR-54 to DR-65 were found at the
 block's ports by directed tests against the base specification, the AXI4
 specification and the register map, and while they were mended. DR-66 and
-DR-67 were found in the reduced configuration, and DR-68 to DR-70 in the
+DR-67 were found in the reduced configuration, and DR-68 to DR-71 in the
 review of their mend. The table keeps each fault, its severity, the fix now
 in the specification, and the test or run that covers it. A row whose
 covering test does not exist yet says so.
@@ -752,3 +752,18 @@ covering test does not exist yet says so.
        tag completes or is cancelled, and the rest as the free pointer
        passes them.
      - ``test_records_behind_late_tag`` (``dv/unit/outbound``)
+   * - DR-71
+     - With the ring reserved per read, one traffic seed of the pick test
+       shows a younger 2-beat read loaded while two older 3-beat reads had
+       been eligible for four cycles. The load rule's reference ticket was
+       loaded 11 cycles before its expiry and stayed the reference for four
+       more cycles, so the longer reads stopped fitting and left the pick
+       registers. The read pick stated a bound of three cycles against the
+       oldest ticket not loaded, with no such lag.
+     - low
+     - No design change, because the lag only holds reads back and the next
+       reference expires later. The tag tracker's Load rule states the lag,
+       and a ticket fits against the oldest ticket not loaded four cycles
+       before.
+     - ``test_pick_rule_mixed`` (``dv/unit/outbound``), whose monitor counts
+       the lag

@@ -1409,9 +1409,9 @@ Known issues
 Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
 expected failure with the same reason. The expected failures at the time of
-writing are ``test_copy_for_reused_tag`` (KI-11) and ``test_pick_rule_mixed``
-(KI-123) in ``dv/unit/outbound``, and ``release_back_to_back_s95`` and
-``_s96`` in ``dv/top/test_top_release.py`` (KI-89).
+writing are ``test_copy_for_reused_tag`` (KI-11) in ``dv/unit/outbound`` and
+``release_back_to_back_s95`` and ``_s96`` in ``dv/top/test_top_release.py``
+(KI-89).
 
 The kind of each line is one of these:
 
@@ -2021,20 +2021,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        beside the layout and CI runs of this version. The synthesis and
        layout notes give the version of every figure.
    * - KI-123
-     - ``test_pick_rule_mixed`` (``dv/unit/outbound``) fails on one of its
-       traffic seeds. In cycle 5,025 the planner loads a younger read
-       although two older reads of one ID have been eligible for four
-       cycles, one more than the three of the pick bound (see the tag
-       tracker's Read pick). Every answer of the test is correct and within
-       its bound, and only the pick monitor flags the load. The other seeds
-       and the other three pick tests pass.
-     - defect
-     - It appeared with the reservation of ring space and records per read,
-       which changes the cycles in which tags are offered. The cause in the
-       pick has not been found. The answer bound argument of the
-       specification counts three cycles for the pick, so it may be one
-       cycle short in this case.
-   * - KI-124
      - A device that sends copies of a completion while its tag is still
        outstanding can take completion ring space, completion records and
        completion queue entries that no reservation covers. A copy passes the

@@ -6,7 +6,7 @@ from unit.outbound.outbound_env import ALL_ONES, OKAY, SLVERR, Tb
 MEM32 = 0x4000_0000
 PCIE32 = 0x8000_0000  # where the first memory window lands on the link
 TIMEOUT = 3000
-LIVE_TAGS = 8  # tags left for the live read, or all but one
+LIVE_TAGS = 24  # tags left for the live read
 
 
 def configuration(dut):
@@ -43,7 +43,7 @@ async def test_partly_issued_read_expires(dut):
     return their data.
     """
     read_tags, ring_dw = configuration(dut)
-    live_tags = min(LIVE_TAGS, read_tags - 1)
+    live_tags = LIVE_TAGS
     dut._log.info("%d read tags, %d ring DWs, %d tags left for the live read", read_tags, ring_dw, live_tags)
     tb = Tb(dut, seed=307, timeout=TIMEOUT, cpl_latency=(2, 2), split_rate=0.0, bad_rate=0.0,
             duplicate_rate=0.0, ring_dw=ring_dw)
@@ -51,14 +51,19 @@ async def test_partly_issued_read_expires(dut):
     events = {"reports": [], "requests": [], "beats": []}
     cocotb.start_soon(watch(tb, events))
 
-    # dead reads on IDs 1 to 3 hold every read tag but live_tags
+    # Dead reads on IDs 1 to 3 hold every read tag but live_tags. Each starts
+    # 40h into its first block, so a read of 32 pieces reserves 1,008 ring DWs
+    # and seven of them leave the room that the live read reserves at its
+    # first piece.
     dead = MEM32 + 0x10_0000
     dead_tags = read_tags - live_tags
     sizes = [min(32, dead_tags - 32 * n) for n in range((dead_tags + 31) // 32)]
+    reserved = sum(32 * tags - 16 for tags in sizes)
+    tb.check(reserved + 32 * 32 <= ring_dw - 64, f"dead reads reserve {reserved} ring DWs, no room for the live read")
     tb.slow_ranges = [(PCIE32 + 0x10_0000, PCIE32 + 0x20_0000, TIMEOUT + 1500)]
     tb.model.dead_ranges = [(dead, dead + 0x10_0000)]
     for n, tags in enumerate(sizes):
-        tb.read(dead + 0x1000 * n, 2 * tags, 1 + n % 3, 6)
+        tb.read(dead + 0x1000 * n + 0x40, 2 * tags - 1, 1 + n % 3, 6)
 
     # the live read, answered at once but lost at its expiry
     live = MEM32 + 0x8000

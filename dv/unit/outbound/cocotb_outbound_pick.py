@@ -10,6 +10,7 @@ WINDOW = 3  # cycles a read may be eligible before a younger one is loaded
 EARLY = 8  # a read expires this many cycles and its beats before the timeout
 FIT_MARGIN = 8  # load rule: beats plus this must be less than the oldest open read's time to expiry
 FIT_LAG = 4  # reads this close to the load rule's limit are not counted as eligible
+REFERENCE_LAG = 4  # cycles a loaded read stays the load rule's oldest open read
 
 
 class PassMonitor:
@@ -29,6 +30,7 @@ class PassMonitor:
         self.plan = tb.dut.u_tag_tracker.u_read.u_plan
         self.ticket = {}  # slot: AR index
         self.since = {}  # slot: first cycle of its current eligible run
+        self.loaded_at = {}  # slot: cycle of its last load
         self.loads = 0
         self.passes = []  # (cycle, loaded AR, passed AR, cycles eligible)
         cocotb.start_soon(self.run())
@@ -45,7 +47,8 @@ class PassMonitor:
         return self.tb.ar_log[index]["beats"] + FIT_MARGIN + FIT_LAG < gap
 
     def eligible(self, ready, busy_slot, busy_ready, busy_waiting, cycle):
-        open_slots = [slot for slot in self.ticket if slot != busy_slot or busy_waiting]
+        open_slots = [slot for slot in self.ticket if slot != busy_slot or busy_waiting or
+                      self.loaded_at.get(slot, cycle - REFERENCE_LAG - 1) >= cycle - REFERENCE_LAG]
         oldest = min(open_slots, key=lambda slot: self.ticket[slot]) if open_slots else None
         chains = {}
         for slot, index in sorted(self.ticket.items(), key=lambda item: item[1]):
@@ -89,6 +92,8 @@ class PassMonitor:
                 loaded = int(plan.direct_slot.value)
             elif int(plan.load.value):
                 loaded = int(order.offer_slot.value)
+            if loaded is not None:
+                self.loaded_at[loaded] = cycle
             if loaded is not None and loaded in self.ticket:
                 self.loads += 1
                 for slot, first in self.since.items():

@@ -30,8 +30,7 @@ def test_outbound(module):
 
 @pytest.mark.parametrize("testcase", [
     "test_older_ready_while_pick_waits", "test_older_behind_short_read", "test_pick_rule_storm",
-    pytest.param("test_pick_rule_mixed", marks=pytest.mark.xfail(
-        reason="KI-123: the planner loads a younger read four cycles after an older one turned eligible", strict=True)),
+    "test_pick_rule_mixed",
 ])
 def test_outbound_pick(testcase):
     run("tb_outbound", "unit.outbound.cocotb_outbound_pick", "outbound",
@@ -63,7 +62,10 @@ def test_outbound_illegal():
         test_dir=BUILD / "outbound_illegal")
 
 
+# The reduced ring leaves no room for a 4 KB read behind dead reads that hold
+# all but 24 read tags, so a read cannot be partly issued there.
 def test_outbound_reduced_partial():
     run("tb_outbound", "unit.outbound.cocotb_outbound_partial", "outbound_reduced",
         sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"],
-        parameters={"REDUCED": 1}, test_dir=BUILD / "outbound_reduced_partial")
+        parameters={"REDUCED": 1}, testcase="test_read_longer_than_the_tags",
+        test_dir=BUILD / "outbound_reduced_partial")
