@@ -1257,6 +1257,8 @@ Python model of the rules above.
      - live and dead reads on eight IDs with RREADY low 30% of the time, timeout 2,000
    * - ``test_pick_rule_storm``
      - the traffic of ``test_timeout_storm_73``, every answer within the timeout plus 64
+   * - ``test_fixed_storm_narrow``, ``_wide``, ``_one_id``, ``_spare_tags``, ``test_incr_storm_same_pieces``, ``test_incr_storm_crossing``
+     - timeout 3,000 and dead reads issued back to back. Fifteen FIXED reads of 16 beats of 4 or 64 bytes on IDs 1 to 3 or on ID 1 alone, or fifteen 2 KB INCR reads of 16 pieces, each followed by a 4 KB read on ID 0. Also eight FIXED reads that leave read tags free, and 64 INCR reads of two full beats across a 128-byte boundary. Every read SLVERR with all-ones on every beat within the timeout plus 64 of its AR, or within the bound of an older read of its ID, one report each, and no tag quarantined after the late completions (expected failure for the FIXED reads)
    * - ``test_load_rule_long_younger``
      - timeout 3,000, an older one-beat read that completes shortly before its expiry, with a burst of 256, 64 or 128 beats and a one-beat read on two other IDs that turn ready about 100 cycles before that expiry. Every answer OKAY within the timeout plus 64, and the older read leaves before the 256-beat burst
    * - ``test_release_at_walk_timeout``
