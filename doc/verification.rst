@@ -818,8 +818,9 @@ coverage notes describe.
        device write while a 4 KB read on each of the four AXI IDs issues
        MRds, which the device answers 100 cycles later in completions split
        at the 64-byte RCB. The B is released only once the device has
-       answered as many MRds as the read tags and completion ring allow
-       and no further MRd comes, and no read may have been answered before.
+       answered the MRds of as many whole reads as the read tags and the
+       completion ring's reservation per read allow and no further MRd
+       comes, and no read may have been answered before.
        Every read then returns the device's bytes with OKAY after the B,
        every 128-byte block is read exactly once, and no assertion fires
      - none

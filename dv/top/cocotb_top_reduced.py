@@ -27,11 +27,15 @@ def read_tags(config):
     return config["num_tags"] - config["np_write_tags"]
 
 
-def block_tags_drawn(config):
-    """Read tags of whole 128-byte blocks that may be open at once, by tag count and ring reservation."""
-    block_dw = READ_BLOCK // 4
+def whole_read_tags_drawn(config, pieces):
+    """Read tags that reads of so many 128-byte pieces may hold at once.
+
+    A read reserves 32 ring DWs for every piece when its first piece takes a
+    tag, so only whole reads are open together.
+    """
     ring_dw = config["cpl_ring_bytes"] // 4
-    return min(read_tags(config), (ring_dw - RING_MARGIN_DW) // block_dw + 1)
+    reads = min(read_tags(config) // pieces, (ring_dw - RING_MARGIN_DW) // (pieces * READ_BLOCK // 4))
+    return reads * pieces
 
 
 # HOST AND DEVICE
@@ -277,7 +281,7 @@ async def reduced_4kb_reads_every_id(dut):
     tasks = start_reads(tb, reads)
 
     # Hold the B until no further MRd comes
-    drawn = block_tags_drawn(config)
+    drawn = min(REDUCED_AXI_IDS * PAGE // READ_BLOCK, whole_read_tags_drawn(config, PAGE // READ_BLOCK))
     await tb.wait_for(lambda: len(device.mrds) >= drawn and device.idle(), 8000,
                       lambda: f"{drawn} MRds answered ({len(device.mrds)} seen)")
     await tb.cycles(500)
