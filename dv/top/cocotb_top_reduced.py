@@ -197,7 +197,7 @@ async def reads_behind_late_b(tb, config, count):
         errors.append("the device write never got its B")
     else:
         early = sum(cycle < write.b_cycle for cycle, *_ in device.sent)
-        wanted = 2 * min(count, block_tags_drawn(config))
+        wanted = 2 * min(count, whole_read_tags_drawn(config, 1))
         tb.log.info("%d reads, %d completions, %d of them sent before the write's B at cycle %d",
                     count, len(device.sent), early, write.b_cycle)
         if early < wanted:
