@@ -284,13 +284,9 @@ Results
 The table below gives every unit, the glue and the linked full design of
 this version, at the slow corner, with the speed script and the flop array
 limit of the flow (4,096 bits). The slack is in picoseconds, and times are
-wall-clock minutes on a shared machine. One ``make synth``
-(``LRC_SYNTH_JOBS=2``) synthesized every unit. ``lrc_rx_tl``, whose
-completion ring read it showed failing in the full design, was then changed
-and brought up to date by ``LRC_SYNTH_ONLY=lrc_rx_tl make synth`` in the same
-build folder, and the full design was timed again there. The sources of the
-other units did not change in between, so every netlist belongs to this
-version. The release of the reset is timed in every run: each unit's
+wall-clock minutes on a shared machine, where the runs shared the cores with
+test runs. One ``make synth`` (``LRC_SYNTH_JOBS=4``) of this version
+synthesized every unit and timed the linked full design. The release of the reset is timed in every run: each unit's
 recovery checks from its ``rst_n`` port have 950.5 ps or more to spare, and
 the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
 (``u_rst_sync`` to ``u_axi_in``).
@@ -341,25 +337,25 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 0.0
      - 0
      - 197.7
-     - 31
+     - 44
      - met
    * - ``lrc_tag_tracker``
-     - 416,272
-     - 58,186.4
-     - -4.1
-     - -4.1
-     - 1
-     - 17.3
-     - 33
-     - ports only
+     - 416,846
+     - 58,329.4
+     - -955.7
+     - -1,817.7
+     - 66
+     - -11.1
+     - 35
+     - missed
    * - ``lrc_axi_out``
-     - 84,213
-     - 11,460.4
-     - 50.6
+     - 83,847
+     - 11,374.1
+     - 54.7
      - 0.0
      - 0
-     - 524.7
-     - 10
+     - 360.9
+     - 9
      - met
    * - ``lrc_dl_rx``
      - 62,424
@@ -407,20 +403,33 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 1
      - met
    * - full design (``lrc_top``)
-     - 1,178,095
-     - 228,972.7
-     - 17.3
-     - 0.0
-     - 0
-     - 17.3
+     - 1,178,303
+     - 229,030.7
+     - -11.2
+     - -600.5
+     - 57
+     - -11.2
      - -
-     - met
+     - missed
 
-Ten units meet 1.876 ns with their ports. The tag tracker meets between
-registers (17.3 ps) and misses by 4.1 ps at one port, from its drain
-register to ``rd_tag_valid`` (7 levels, KI-29). The full design meets with
-17.3 ps to spare, and its worst path is that tracker path from the release
-lookahead into the quarantine flags of the tag table (43 levels).
+Ten units meet 1.876 ns with their ports. The tag tracker misses by 11.1 ps
+between registers, from the release lookahead (``u_ahead/rel_tag``) into
+the ``tag_expired`` flags of the tag table (41 levels). At its ports it
+misses by 955.7 ps from ``rd_take_info`` to ``rd_tag_valid`` (12 levels).
+A read's first piece is now offered only when the ring and the record
+table have room for the whole read, so ``rd_tag_valid`` compares the room
+registers with the piece count that ``lrc_axi_out`` presents in
+``rd_take_info``. The unit SDC gives that input half a cycle and the
+output the budget of a register, so the path has no time at all in the
+unit run. In the full design it runs from the piece count registers of
+``lrc_axi_out`` through the compare and back into its issue logic, and the
+worst path from the tracker's room registers into ``lrc_axi_out`` has
+368.4 ps to spare. The next port paths, from ``np_cancel_tag`` to
+``quarantine_count`` (-48.3 ps) and from ``rd_take_info`` to the room
+registers (-33.3 ps), also meet in the full design.
+
+The full design misses by 11.2 ps on 57 endpoints, all of them the tracker
+path above. Every path that ends in another unit meets.
 
 The completion ring read, from the table's query hit register in the
 tracker through the planner's ring lines and ``cpl_ring_read`` into the read
@@ -432,8 +441,8 @@ planner's last gate, sized by its own unit run for one light load, took
 600.3 ps to drive 22 loads. A NOR2 in ``lrc_rx_tl`` then took 306.4 ps to
 drive the read enables of one macro row. The bank rows are now forced to
 zero without a read, so the port bits load only a few gates. After that
-change every register path that ends in ``lrc_rx_tl`` has 197.7 ps or more
-to spare in the full design, and so does the completion ring read, which
+change every path that ends in ``lrc_rx_tl`` has 197.7 ps or more to spare
+in the full design, and so does the completion ring read, which
 ``timing.log`` does not list on its own.
 
 Earlier versions gave -215.9, -340.3, -458.7 and -2,089.8 ps for the full
@@ -589,25 +598,25 @@ bit indices dropped.
      - ``write_rollback``
      - ``u_posted_ring.g_lines.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/ce_in``
    * - ``lrc_tag_tracker``
-     - -4.1
-     - 7
-     - ``drain_q``
-     - ``rd_tag_valid``
+     - -955.7
+     - 12
+     - ``rd_take_info`` (port)
+     - ``rd_tag_valid`` (port)
    * - ``lrc_tag_tracker`` (register)
-     - 17.3
-     - 43
+     - -11.1
+     - 41
      - ``u_ahead/rel_tag``
-     - ``u_table/quarantined``
+     - ``u_table/tag_expired``
    * - ``lrc_axi_out``
-     - 50.6
-     - 20
-     - ``p_ready``
-     - ``u_write.run_data``
+     - 54.7
+     - 8
+     - ``np_tag_valid`` (port)
+     - ``rd_take_valid`` (port)
    * - ``lrc_axi_out`` (register)
-     - 524.7
-     - 29
+     - 360.9
+     - 32
      - ``u_write.emit_remaining``
-     - ``u_write.run_data``
+     - ``u_write.emit_remaining``
    * - ``lrc_dl_rx``
      - 175.2
      - 3
@@ -659,15 +668,15 @@ bit indices dropped.
      - ``cfg_settings``
      - ``io_limit_upper``
    * - full design
-     - 17.3
-     - 43
+     - -11.2
+     - 41
      - ``u_tag_tracker/u_ahead/rel_tag``
-     - ``u_tag_tracker/u_table/quarantined``
+     - ``u_tag_tracker/u_table/tag_expired``
    * - full design (register)
-     - 17.3
-     - 43
+     - -11.2
+     - 41
      - ``u_tag_tracker/u_ahead/rel_tag``
-     - ``u_tag_tracker/u_table/quarantined``
+     - ``u_tag_tracker/u_table/tag_expired``
 
 Paths that were fixed
 ---------------------
@@ -712,8 +721,7 @@ what became of them:
    * - Tag table query hit through the planner's ring lines and
        ``cpl_ring_read`` into the completion ring read row and enables
      - -232.4 ps, 24 levels (``make synth``, full design)
-     - 197.7 ps or more (``LRC_SYNTH_ONLY=lrc_rx_tl make synth``, full
-       design)
+     - 197.7 ps or more (``make synth``, full design)
      - Bank rows forced to zero without a read, so the port bits no longer
        drive the macro read address pins
    * - ``lrc_tag_tracker`` answer planner and release into the tag table
