@@ -51,8 +51,10 @@ def top_wrapper():
     text = (REPO / "rtl" / "top" / "lrc_top.sv").read_text()
     header = text[text.index("module lrc_top"):]
     header = header[:header.index("\n);") + 3]
-    # A black box takes no type parameters, and the netlist has no parameters
-    header = re.sub(r"#\(.*?\)\s*\(", "(", header, count=1, flags=re.S)
+    # A black box takes no type parameters, and the netlist has no parameters.
+    # CFG stays, because the testbench passes it, and the netlist is of its default.
+    header = re.sub(r"#\(.*?\)\s*\(", "#(\n    parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG\n) (", header,
+                    count=1, flags=re.S)
     WORK.mkdir(parents=True, exist_ok=True)
     ports = WORK / "lrc_top_ports.sv"
     ports.write_text(header + "\nendmodule\n")
