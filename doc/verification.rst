@@ -1549,23 +1549,25 @@ KI-124 breaks the answer bound but not the answer.
        The Verilator runs of the same properties, the buffer assertions and
        the unit tests (``test_drain_cut_without_link_reset``) cover the rest.
    * - KI-29
-     - The full design misses 1.876 ns by 232.4 ps on 96 endpoints
-       (``make synth`` of this version, 1,176,650 cells), all from the tag
-       table's query hit register through the planner's ring lines and
-       ``cpl_ring_read`` into the read row register and read enables of the
-       completion ring in ``lrc_rx_tl`` (24 levels). ``lrc_tag_tracker``
-       alone meets register to register (+17.3 ps) and misses by 4.1 ps at
-       one port, from its drain register to ``rd_tag_valid`` (7 levels).
+     - The full design misses 1.876 ns by 11.2 ps on 57 endpoints
+       (``make synth`` of this version, 1,178,303 cells), all inside
+       ``lrc_tag_tracker`` from the release lookahead (``u_ahead/rel_tag``)
+       into the ``tag_expired`` flags of the tag table (41 levels).
+       ``lrc_tag_tracker`` alone misses by 11.1 ps between registers on the
+       same path, and by 955.7 ps at its ports from ``rd_take_info`` to
+       ``rd_tag_valid`` (12 levels).
      - target miss
-     - The expiry walk, the planner and the release read the tag and slot
-       state from registers, the walk and the planner have their own timeout
-       ports, the ends that follow RREADY and BREADY reach the table a cycle
-       late, the direct load reads its ticket fields from a copy of their
-       register file, and the planner holds the ring lines of its current
-       tag. A new tag's lines still follow the table's query in the cycle of
-       the planner's decision. The path from ``reissue_valid`` through the
-       release lookahead now meets in the full design. This is the fourth
-       full-design run of one version (-215.9, -340.3 and -458.7 ps before).
+     - The port miss is the offer of a read's first piece, which compares
+       the ring and record room with the piece count that ``lrc_axi_out``
+       presents from registers. The unit SDC gives that feed-through no time,
+       and in the full design the worst path from the room registers into
+       ``lrc_axi_out`` has 368.4 ps to spare. The budgets of these two ports
+       must still be split between the units for layout. The completion ring
+       read, which missed by 232.4 ps in the run before on this version, now
+       has 197.7 ps or more, because its bank rows are forced to zero without
+       a read. The release lookahead path met with 17.3 ps before the ring
+       and records were reserved per read. This is the fifth full-design run
+       of one version (-232.4, -215.9, -340.3 and -458.7 ps before).
    * - KI-34
      - A fresh TLP of more than two input beats reaches ``link_tx`` one cycle
        later per beat past the second, and ``lrc_dl_tx`` grew by about 35 % in
@@ -1624,11 +1626,13 @@ KI-124 breaks the answer bound but not the answer.
      - allowed
      - The error is a one-cycle pulse per beat.
    * - KI-45
-     - The ring read port of the tracker (``cpl_ring_read``) meets its
-       half-cycle budget by only 2.5 ps in the tracker's own run, and the
-       path on into ``lrc_rx_tl`` misses in the full design (KI-29).
-     - target miss
-     - See KI-29.
+     - The slack of the tracker's ring read port (``cpl_ring_read``) against
+       its half-cycle budget is not reported for this version, and an
+       earlier tracker run gave it 2.5 ps. In the full design of this version
+       the path on into ``lrc_rx_tl`` meets with 197.7 ps or more.
+     - verification limit
+     - ``timing.log`` lists the worst paths of each design and submodule, not
+       of each port.
    * - KI-47
      - A completion released between the timeout report of its read and the
        timeout of its tag by the expiry walk is accepted without an unexpected
