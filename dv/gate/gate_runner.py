@@ -64,6 +64,11 @@ def top_wrapper():
               f"write_verilog -noattr -selected {wrapper}")
     subprocess.run(["yosys", "-q", "-l", str(WORK / "wrapper.log"), "-p", script], check=True,
                    env={**os.environ, "TMPDIR": "/tmp"})
+    # The netlist of lrc_top takes no parameter, so the override goes again
+    text, count = re.subn(r"lrc_top #\(\s*\.CFG\([^)]*\)\s*\) u_top", "lrc_top u_top", wrapper.read_text())
+    if count != 1:
+        sys.exit("gate: the CFG override of u_top was not found in the wrapper")
+    wrapper.write_text(text)
     return wrapper
 
 

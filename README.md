@@ -127,24 +127,28 @@ are in `doc/models.rst`, proofs in `doc/formal.rst` and coverage figures in
 timed the linked full design (1.18 million cells) at the slow corner, with
 the release of the synchronized reset timed at every unit's `rst_n` port and
 in the glue. Ten units meet 1.876 ns alone with their ports and their
-recovery checks. `lrc_tag_tracker` meets between registers and misses by
-4.1 ps at one port. The full design misses by 232.4 ps on 96 endpoints, all
-on the path from the tracker's answer planner into the completion ring's
-read registers in `lrc_rx_tl` (KI-29). Every other path across units meets,
-and the glue's release reaches every unit's `rst_n` with 812.1 ps to spare.
-Port budgets between units moved only where the full design showed the
-room, each with its reason in the SDC. The figures are in
-`doc/synthesis.rst`.
+recovery checks. The full design misses by 11.2 ps on 57 endpoints, all
+inside `lrc_tag_tracker` from its release lookahead into the tag table
+(KI-29). `lrc_tag_tracker` alone misses by the same path between registers
+and by 955.7 ps at its ports, on the offer of a read's first piece, whose
+port budgets are not yet split between it and `lrc_axi_out` (the full
+design meets there with 368.4 ps to spare). The completion ring read, which
+missed by 232.4 ps in the previous run, meets with 197.7 ps or more. Every
+path across units meets, and the glue's release reaches every unit's `rst_n`
+with 812.1 ps to spare. Port budgets between units moved only where the
+full design showed the room, each with its reason in the SDC. The figures
+are in `doc/synthesis.rst`.
 
 `make pnr` results are in `doc/layout.rst`. The port delays, `rst_n` among
 them, follow the clock tree of each corner. `lrc_regs`, `lrc_cfg`, `lrc_err`
-and `lrc_order` are laid out clean on this version: every net routed, no
-router DRC violation, no negative setup or recovery slack at WC and no
-negative hold or removal slack at BC at 1.876 ns. `lrc_dl_rx` goes through
-the flow's block abstraction. Its unit level failed in three earlier runs,
-twice in the power grid and once in the clock tree step (KI-84), and its
-blocks are given in the layout notes with the version they were laid out
-on. `lrc_tx_tl` is split into two blocks, its output FIFO and its posted
+and `lrc_order` are laid out clean: every net routed, no router DRC
+violation, no negative setup or recovery slack at WC and no negative hold or
+removal slack at BC at 1.876 ns. They were laid out before the last RTL
+changes, which do not reach them: `make synth` of this version gives their
+netlists the same cells, area and slack as the run they were laid out from.
+`lrc_dl_rx` goes through the flow's block abstraction, and its two blocks
+are laid out clean on the same terms. Its unit level failed in three earlier
+runs, twice in the power grid and once in the clock tree step (KI-84). `lrc_tx_tl` is split into two blocks, its output FIFO and its posted
 payload store, and has not been laid out. `lrc_dl_tx` is split into blocks,
 of which three likely need dies sized for their pins (KI-112), and has not
 been laid out either. The other units have not been laid out. The block is
@@ -164,9 +168,10 @@ have not been run at gate level (KI-122). The runs are described in
 
 This version is not release 1.0. In the way are the timing of the tag
 tracker and of the full design (KI-29), the layout of the units not yet laid
-out (KI-2, KI-84, KI-105, KI-112), the gate-level run of this version
-(KI-122), and the idle R cycles between one-beat reads whose completions
-arrive back to back (KI-89). The known issues are listed in
+out (KI-2, KI-84, KI-105, KI-112), the idle R cycles between one-beat reads
+whose completions arrive back to back (KI-89), completion copies from a
+faulty device that no reservation covers (KI-123), and reads made of FIXED
+bursts to a dead device, which are answered past the answer bound (KI-124). The known issues are listed in
 `doc/verification.rst`, each with its kind. The only one that can return wrong
 data to the host is KI-11, a completion that a device sends twice for a tag
 that was since reused, which PCI Express gives a root port no means to tell
