@@ -500,6 +500,14 @@ Each row was printed by the unit's own ``LRC_PNR_ONLY=<unit> make pnr``, and
 work tree prints the other units as ``FAILED (not run)``. Units that were not
 laid out are left out here.
 
+The rows were laid out from the RTL before the last changes to the tag
+tracker, ``lrc_axi_out``, ``lrc_rx_tl`` and the configuration rules of
+``lrc_pkg``. None of those changes reaches these units. ``make synth`` of
+the present version gives ``lrc_cfg``, ``lrc_err``, ``lrc_regs``,
+``lrc_order`` and ``lrc_dl_rx`` exactly the cells, area and slack of the run
+that they were laid out from, and the sources of the two ``lrc_dl_rx``
+blocks did not change, so no unit was laid out again.
+
 Rows without a recovery or removal figure come from runs on earlier
 constraints, in which ``rst_n`` was a false path and had no port delay, so
 the release of the reset was not timed and repair did not buffer for it.
