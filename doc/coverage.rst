@@ -353,9 +353,10 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` on the data of one
-``make ci`` run on a clean clone. 255 runs were counted, and the three runs
-that are expected failures (``cocotb_outbound_known`` and the two
-``release_back_to_back`` tests) were set aside with their records.
+``make ci`` run on a clean clone. 278 runs were counted, and the seven runs
+that are expected failures (``cocotb_outbound_known``, the four
+``test_fixed_storm`` runs and the two ``release_back_to_back`` tests) were
+set aside with their records.
 
 .. list-table::
    :header-rows: 1
@@ -364,10 +365,10 @@ that are expected failures (``cocotb_outbound_known`` and the two
      - Result
      - Target
    * - Line coverage of the RTL
-     - 99.3 % (3,467 of 3,491 lines)
+     - 98.9 % (3,533 of 3,571 lines)
      - at least 90 %
    * - Branch coverage of the RTL
-     - 98.1 % (2,156 of 2,198 branches)
+     - 98.1 % (2,208 of 2,250 branches)
      - at least 90 %
    * - Cover points of the test plan hit by their own test
      - 101 of 101 (60 cover properties, 41 records)

@@ -943,6 +943,11 @@ watch failed the test only at its end. The cells linked are the sum of the
      - Cells linked
      - ``reset_known``
      - ``smoke``
+   * - Version with the configuration rules, the reservation per read and
+       the gated completion ring rows (the present one)
+     - 1,178,303
+     - passed in 217 cycles
+     - passed in 1,740 cycles
    * - Version with the ``deadline`` reset of the ticket lists and the
        record bypass change, the tag tracker synthesized again
      - 1,140,152
@@ -968,7 +973,8 @@ by cycle 1,558, and the DMA write and the MSI by cycle 1,640. No R or W beat
 had unknown bytes in the lanes outside its transfer, so that exemption never
 acted. The control outputs were known on every cycle.
 
-Each unit netlist of the newest run also passed the reset check alone
+Each unit netlist of the version with the ``deadline`` reset and the record
+bypass change also passed the reset check alone
 (``LRC_GATE_UNIT=<unit> make gate``), see the table below.
 
 .. list-table::

@@ -1363,11 +1363,12 @@ these changes, pinned to two cores with ``taskset`` (``nproc`` gives 2), with
 The same run on a later tree with the changes took 55.9 minutes: 1.5 for
 ``make lint`` and ``make elab`` side by side, 31.7 for ``make test`` (286
 passed, 3 expected failures), 2.0 for ``make formal`` and 20.5 for
-``make mutants``. On all eight cores, with a layout run beside it for its
-first minutes, ``.ci/run`` of the present tree took 16.4 minutes, 10.1 of
-them for ``make test`` (342 passed, 3 expected failures), and ``make
-mutants`` killed 33 of 34 with mutant 3 waived. An earlier tree took 13.1
-minutes beside synthesis runs. Neither tree was run on two cores.
+``make mutants``. On all eight cores, shared with a ``make synth`` and a
+``make gate`` run, ``.ci/run`` of the present tree took 39.1 minutes, 21.8
+of them for ``make test`` (395 passed, 7 expected failures), and ``make
+mutants`` killed 33 of 34 with mutant 3 waived. An earlier tree took 16.4
+minutes with a layout run beside it for its first minutes. Neither tree was
+run on two cores.
 
 The changes were timed in CPU time (user plus system) on a machine shared
 with other work, where wall time does not repeat. On two busy cores the wall
@@ -2018,15 +2019,13 @@ KI-124 breaks the answer bound but not the answer.
        finite timeout keeps the answer bound of every request, so the port
        never waits forever on a dead device. The register map states it.
    * - KI-122
-     - The netlists of this version have not been run at gate level
-       (``make gate``), and only ``lrc_cfg``, ``lrc_err``, ``lrc_regs`` and
-       ``lrc_order`` are laid out on it. The tag tracker, ``lrc_axi_out``,
-       ``lrc_rx_tl``, ``lrc_dl_rx``, ``lrc_dl_tx`` and the CRC lane changed
-       since the last gate-level run.
+     - The unit netlists of this version have not been run through the reset
+       check alone (``LRC_GATE_UNIT=<unit> make gate``). The linked full
+       design passed ``make gate``.
      - not built
-     - ``make gate`` takes about 15 minutes and 12 GB, which did not fit
-       beside the layout and CI runs of this version. The synthesis and
-       layout notes give the version of every figure.
+     - The unit checks of an earlier version are in the layout notes. The
+       full-design run took 27 minutes beside a CI run, and the unit runs did
+       not fit after it.
    * - KI-123
      - A device that sends copies of a completion while its tag is still
        outstanding can take completion ring space, completion records and

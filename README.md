@@ -82,8 +82,8 @@ the flow's block abstraction (`doc/layout.rst`).
 ## Results
 
 Every figure below was measured by `make test` in one run of `.ci/run` on a
-clean clone (CI=true, empty HOME, the machine's eight cores with a layout
-run beside it for the first minutes), from the `MEASURE` lines that the named
+clean clone (CI=true, empty HOME, the machine's eight cores shared with a
+synthesis and a gate-level run), from the `MEASURE` lines that the named
 top-level tests write to `build/measurements.txt`.
 
 | Figure | Result | Target | Test |
@@ -107,14 +107,14 @@ top-level tests write to `build/measurements.txt`.
 | Worst read answer past the timeout in six random answer stress runs (reads racing their expiry, held completions, RREADY stalls, containment) | -1 cycle | at most 64 | `answer_stress_s101` to `s106` (`test_top_answer.py`) |
 | Worst write answer past the timeout, less the cycles in which the host held its W data back, in the write deadline, posted credit and parked write tests | 32 cycles | at most 64 | `trigger_latency_write_deadline`, `dr15_*`, `write_deadline_*`, `parked_np_write_tags_quarantined` |
 | Link up to DL_Active, root port and a device that waits for InitFC2 | 20 and 21 cycles | reported | `fc_init2_link_up_to_dl_active` (`test_top_link.py`) |
-| RTL lines and branches covered | 99.3 % and 98.1 %, 101 of 101 cover points | at least 90 % each, every cover point | `make coverage` |
+| RTL lines and branches covered | 98.9 % and 98.1 %, 101 of 101 cover points | at least 90 % each, every cover point | `make coverage` |
 | Mutants | 33 of 34 caught, mutant 3 waived (KI-19) | every one caught, at most two waived | `make mutants` |
-| `make test` (342 tests and 3 expected failures) | 10.1 minutes on eight cores | | `.ci/run` |
-| `.ci/run` (`make ci`) | 16.4 minutes on eight cores | aim of 30 minutes | `.ci/run` |
+| `make test` (395 tests and 7 expected failures) | 21.8 minutes on eight cores shared with synthesis | | `.ci/run` |
+| `.ci/run` (`make ci`) | 39.1 minutes on eight cores shared with synthesis and a gate-level run | aim of 30 minutes | `.ci/run` |
 | `.ci/run` (`make ci`) on two cores, an earlier version with 286 tests | 55.9 minutes (lint and elaboration 1.5, `make test` 31.7, formal 2.0, `make mutants` 20.5) | aim of 30 minutes | `.ci/run` under `taskset -c 0,1` |
 
-The expected failures are KI-11 and the two back-to-back release tests of
-KI-89. `make formal` passes in the same run. The two-core run used the two
+The expected failures are KI-11, the two back-to-back release tests of
+KI-89 and the four FIXED read storm tests of KI-124. `make formal` passes in the same run. The two-core run used the two
 cores that `taskset` left it while other builds ran on the other six. Models
 compile through ccache, which `.ci/run` installs when it is missing (KI-86),
 and `doc/verification.rst` gives the run time per step. `make model` results
@@ -155,14 +155,13 @@ been laid out either. The other units have not been laid out. The block is
 laid out unit by unit, and units above about 50,000 cells go through the
 block abstraction.
 
-`make gate` passed on the netlists of an earlier version (1,140,087 cells in
-`make synth`), with the tag tracker synthesized again with its arrival
-record change. Its reset check shows every control output known after
-reset. Its smoke test enumerates the endpoint through ECAM, writes and reads
-64 bytes of MMIO and has the device send one DMA write and one MSI, with
-every control output known on every cycle. The netlists of this version
-have not been run at gate level (KI-122). The runs are described in
-`doc/layout.rst`.
+`make gate` passed on the netlists of the `make synth` run of this version
+(1,178,303 cells). Its reset check shows every control output known after
+reset, in cycle 217. Its smoke test enumerates the endpoint through ECAM,
+writes and reads 64 bytes of MMIO and has the device send one DMA write and
+one MSI, with every control output known on every cycle, in 1,740 cycles.
+The unit netlists of this version were not checked alone. The runs are
+described in `doc/layout.rst`.
 
 ## Release
 
