@@ -772,7 +772,7 @@ coverage notes describe.
      - DR-62, configuration
    * - ``test_config_rules_slang``, ``test_config_rules_verilator``
        (``dv/top/test_config_rules.py``)
-     - ``lrc_top`` elaborated through ``lrc_config_rules_tb`` with
+     - ``lrc_top`` elaborated through ``lrc_lint_formal`` with
        ``LRC_FORMAL_CONFIG``, then with one size rule broken at a time (30
        read tags, a 4 KB completion ring, a 64-entry completion queue) and
        with the old sizes of 8 tags, a 1 KB ring and 8 queue entries. slang

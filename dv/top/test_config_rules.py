@@ -7,8 +7,8 @@ from pathlib import Path
 import pytest
 
 REPO = Path(__file__).resolve().parents[2]
-SOURCES = ["-F", "rtl/lrc.f", "-F", "rtl/sim/sim.f", "dv/top/lrc_config_rules_tb.sv"]
-TOP = "lrc_config_rules_tb"
+SOURCES = ["-F", "rtl/lrc.f", "-F", "rtl/sim/sim.f", "scripts/lrc_lint_formal.sv"]
+TOP = "lrc_lint_formal"
 
 NUM_TAGS = "lrc_top: 48 tags, not a power of two"
 READ_TAGS = "lrc_top: 30 read tags, a 4 KB read takes 32"
