@@ -281,6 +281,17 @@ class InboundModel:
     def host_write(self, tlp):
         return write_bytes(tlp)
 
+    def host_write_burst(self, tlp):
+        """AWADDR, beat count and strobed bytes of the one AXI write of a posted MWr.
+
+        The burst starts at the 64-byte line of the first payload DW and has a
+        beat for every line the payload touches.
+        """
+        header = decode(tlp)
+        first = header.address & ~(LANES - 1)
+        end = header.address + 4 * (header.length or 1024)
+        return first, (end - first + LANES - 1) // LANES, write_bytes(tlp)
+
     def in_bridge_window(self, address):
         return any(base <= address <= limit for base, limit in self.bridge.memory_windows)
 

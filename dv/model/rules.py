@@ -160,6 +160,11 @@ HDR_FIELD = 256
 DATA_FIELD = 4096
 DATA_CREDIT_BYTES = 16
 UNSCALED_HDR_LIMIT = 127
+UNSCALED_DATA_LIMIT = 2047
+RING_LINE_CREDITS = 4           # one 64-byte ring line
+NP_DATA_CREDITS = 16
+PAYLOAD_SIZES = (128, 256, 512, 1024, 2048, 4096)
+DEVICE_CAP_FIXED = 0x00008FE0   # Device Capabilities less Max_Payload_Size Supported
 
 
 def beyond_credits(arrivals, updates, advertised):
@@ -208,12 +213,41 @@ def named_config(name, path=PACKAGE):
     return fields
 
 
+def posted_data_credits(config):
+    """Posted data credits of InitFC: the posted ring in 16-byte units less one ring line, capped."""
+    return min(UNSCALED_DATA_LIMIT, config["posted_ring_bytes"] // DATA_CREDIT_BYTES - RING_LINE_CREDITS)
+
+
+def max_payload_supported(config):
+    """Largest Max_Payload_Size that the advertised posted data credits cover, in bytes, or None."""
+    room = posted_data_credits(config) * DATA_CREDIT_BYTES
+    fitting = [size for size in PAYLOAD_SIZES if size <= room]
+    return fitting[-1] if fitting else None
+
+
+def payload_code(size):
+    """Max_Payload_Size field of a payload size in bytes."""
+    return PAYLOAD_SIZES.index(size)
+
+
+def device_capabilities(config):
+    return DEVICE_CAP_FIXED | payload_code(max_payload_supported(config))
+
+
+def expected_initfc(config):
+    """InitFC (header, data) per class, with zero for infinite."""
+    return {"P": (min(UNSCALED_HDR_LIMIT, config["p_hdr_depth"]), posted_data_credits(config)),
+            "NP": (min(UNSCALED_HDR_LIMIT, config["np_hdr_depth"]), NP_DATA_CREDITS),
+            "CPL": (0, 0)}
+
+
 def initfc_fit_errors(initfc, config):
     """Advertised credits against the buffers of a configuration.
 
-    Header credits may not pass the receive header queue, posted data credits
-    the posted ring, and completions are advertised infinite because the
-    completion ring is reserved before each read issues.
+    Header credits may not pass the receive header queue. Posted data
+    credits leave one line of the posted ring free and must cover
+    Max_Payload_Size Supported. Completions are advertised infinite because
+    the completion ring is reserved before each read issues.
     """
     errors = []
     for fc_class, depth in (("P", config["p_hdr_depth"]), ("NP", config["np_hdr_depth"])):
@@ -223,9 +257,13 @@ def initfc_fit_errors(initfc, config):
         elif not 0 < hdr <= min(depth, UNSCALED_HDR_LIMIT):
             errors.append(f"{fc_class} header credits {hdr} do not fit the {depth}-entry header queue")
     _, p_data = initfc.get("P", (0, 0))
-    if not 0 < p_data * DATA_CREDIT_BYTES <= config["posted_ring_bytes"]:
-        errors.append(f"P data credits {p_data} ({p_data * DATA_CREDIT_BYTES} bytes) do not fit the "
+    wanted = posted_data_credits(config)
+    if p_data != wanted:
+        errors.append(f"P data credits {p_data}, expected {wanted} for the "
                       f"{config['posted_ring_bytes']}-byte posted ring")
+    supported = max_payload_supported(config)
+    if supported is None or p_data * DATA_CREDIT_BYTES < supported:
+        errors.append(f"P data credits {p_data} do not cover Max_Payload_Size Supported {supported}")
     if initfc.get("CPL") != (0, 0):
         errors.append(f"completion credits {initfc.get('CPL')}, expected infinite")
     return errors

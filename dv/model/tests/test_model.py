@@ -3,8 +3,9 @@ import pytest
 from env.tlp import cpl_tlp, decode, mrd_tlp, msg_tlp, mwr_tlp
 from model.refmodel import (BURST_FIXED, BURST_INCR, BURST_WRAP, DECERR, OKAY, WIN_CFG, WIN_MEM, Bridge, ErrorExpectation, InboundModel,
                             MemoryImage, OutboundModel, ReadAnswerModel, Window, beat_lanes)
-from model.rules import (byte_enable_errors, check_completions, check_memory_read,
-                         check_memory_write, split_inbound_read)
+from model.rules import (byte_enable_errors, check_completions, check_memory_read, check_memory_write,
+                         device_capabilities, expected_initfc, initfc_fit_errors, max_payload_supported,
+                         named_config, posted_data_credits, split_inbound_read)
 from model.scoreboard import (SLVERR, AxiResponseScoreboard, ContainmentChecker, ExactlyOnce,
                               OrderingScoreboard, TagScoreboard, WriteByteScoreboard)
 
@@ -101,6 +102,54 @@ def test_inbound_read_pieces_cut_at_256():
     assert model.host_read_pieces(mrd_tlp(0x1000, 512)) == [(0x1000, 256), (0x1100, 256)]
     assert model.is_msi(mwr_tlp(0xFEE0_0004, bytes(4)))
     assert not model.is_msi(mwr_tlp(0xFEE1_0000, bytes(4)))
+
+
+def test_posted_write_burst():
+    model = InboundModel()
+    address, beats, data = model.host_write_burst(mwr_tlp(0x2000, bytes(range(16))))
+    assert (address, beats) == (0x2000, 1) and data == {0x2000 + k: k for k in range(16)}
+    assert model.host_write_burst(mwr_tlp(0x203E, bytes(4)))[:2] == (0x2000, 2)
+    assert model.host_write_burst(mwr_tlp(0x5000, bytes(4048)))[:2] == (0x5000, 64)
+    assert model.host_write_burst(mwr_tlp(0x5000, bytes(4096)))[:2] == (0x5000, 64)
+    address, beats, data = model.host_write_burst(mwr_tlp(0x5FC1, bytes(62)))
+    assert (address, beats) == (0x5FC0, 1) and min(data) == 0x5FC1 and max(data) == 0x5FFE
+
+
+# CONFIGURATION
+@pytest.mark.parametrize("name,credits,payload,capabilities", [
+    ("LRC_DEFAULT_CONFIG", 2044, 4096, 0x00008FE5), ("LRC_FORMAL_CONFIG", 60, 512, 0x00008FE2)])
+def test_named_config_advertisement(name, credits, payload, capabilities):
+    config = named_config(name)
+    assert posted_data_credits(config) == credits
+    assert max_payload_supported(config) == payload
+    assert device_capabilities(config) == capabilities
+    initfc = expected_initfc(config)
+    assert initfc["P"][1] == credits and initfc["NP"][1] == 16 and initfc["CPL"] == (0, 0)
+    assert initfc_fit_errors(initfc, config) == []
+
+
+@pytest.mark.parametrize("ring,credits,payload", [
+    (65536, 2047, 4096), (32832, 2047, 4096), (32768, 2044, 4096), (4160, 256, 4096), (4096, 252, 2048),
+    (2112, 128, 2048), (2048, 124, 1024), (576, 32, 512), (512, 28, 256), (192, 8, 128), (128, 4, None)])
+def test_posted_credits_follow_the_ring(ring, credits, payload):
+    config = {"posted_ring_bytes": ring}
+    assert posted_data_credits(config) == credits
+    assert max_payload_supported(config) == payload
+    if payload is not None:
+        assert credits * 16 >= payload
+
+
+def test_initfc_fit_errors():
+    config = named_config("LRC_FORMAL_CONFIG")
+    assert initfc_fit_errors({"P": (8, 60), "NP": (8, 16), "CPL": (0, 0)}, config) == []
+    assert initfc_fit_errors({"P": (8, 63), "NP": (8, 16), "CPL": (0, 0)}, config)
+    assert initfc_fit_errors({"P": (9, 60), "NP": (8, 16), "CPL": (0, 0)}, config)
+    assert initfc_fit_errors({"P": (8, 60), "NP": (8, 16), "CPL": (0, 8)}, config)
+    default = named_config("LRC_DEFAULT_CONFIG")
+    assert initfc_fit_errors({"P": (127, 2047), "NP": (127, 16), "CPL": (0, 0)}, default)
+    small = dict(config, posted_ring_bytes=128)
+    assert any("Max_Payload_Size" in error
+               for error in initfc_fit_errors({"P": (8, 4), "NP": (8, 16), "CPL": (0, 0)}, small))
 
 
 def rcb_completions(request, memory, mps=128):
