@@ -41,12 +41,56 @@ Inbound requests
 ----------------
 
 ``InboundModel`` predicts the host side of a device request: the bytes of a
-posted write, whether its address is in the MSI window, and the AXI read
-pieces of a device read (cut at 256-byte boundaries). ``check_completions``
-takes one device read and the completions the root port returned, and checks
-the tag and requester ID, the byte count and lower address of each completion,
-the payload against host memory, the payload limit of MPS and the cut at the
-64-byte read completion boundary for every completion but the last.
+posted write and the one AXI burst that carries it, whether its address is in
+the MSI window, and the AXI read pieces of a device read (cut at 256-byte
+boundaries). The burst of a posted write starts at the 64-byte line of its
+first payload DW, has one beat for every line the payload touches, and strobes
+only the enabled bytes.
+
+``check_completions`` takes one device read and the completions the root port
+returned, and checks the tag and requester ID, the byte count and lower
+address of each completion, the payload against host memory, the payload limit
+of MPS and the cut at the 64-byte read completion boundary for every
+completion but the last.
+
+Advertised credits
+------------------
+
+The credits that the root port advertises and the Max_Payload_Size that it
+supports follow from the configuration struct, which ``named_config`` reads
+from ``rtl/lrc_pkg.sv``. The model derives them as follows:
+
+- Header credits are the smaller of 127 and the depth of the class's receive
+  header queue.
+- Posted data credits are the posted ring in 16-byte units less four, which
+  keeps one 64-byte ring line free, capped at 2047 by the unscaled field.
+- Max_Payload_Size Supported is the largest of 128, 256, 512, 1,024, 2,048
+  and 4,096 bytes that the posted data credits cover.
+- Non-posted data credits are 16, and completion credits are infinite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Posted ring
+     - InitFC P
+     - InitFC NP
+     - Max_Payload_Size Supported
+     - Device Capabilities
+   * - ``LRC_DEFAULT_CONFIG``
+     - 32 KB
+     - 127/2044
+     - 127/16
+     - 4,096 bytes
+     - 0x00008FE5
+   * - ``LRC_FORMAL_CONFIG``
+     - 1 KB
+     - 8/60
+     - 8/16
+     - 512 bytes
+     - 0x00008FE2
+
+``initfc_fit_errors`` checks an advertisement against these rules.
 
 Scoreboards
 -----------

@@ -79,7 +79,9 @@ failure points at the block and not at the testbench.
        enumerates a switch through two adapters and two link models, the ECAM
        enumerator matches its peer, and memory traffic survives 2 % corruption
    * - ``dv/model/tests/test_model.py``
-     - Window and ECAM decode, TLP rules, completion checks, every scoreboard
+     - Window and ECAM decode, TLP rules, completion checks, the AXI burst of
+       a posted write, advertised credits and Max_Payload_Size Supported of
+       both configurations and of other posted ring sizes, every scoreboard
        on small scripted scenarios
 
 Top-level tests
@@ -763,7 +765,8 @@ coverage notes describe.
    * - ``reduced_initfc_fits_buffers``, ``reduced_device_reads``,
        ``reduced_device_writes``, ``reduced_cpu_reads``
      - The top level built with ``LRC_FORMAL_CONFIG``. InitFC credits fit the
-       header queues and the posted ring, 60 device reads of 256 bytes and
+       header queues, the posted data credits follow the model's rule and
+       cover Max_Payload_Size Supported, 60 device reads of 256 bytes and
        200 device writes of 4 bytes within the advertised credits are each
        handled once and in order, and forty CPU reads of 64 bytes and 1 KB
        in turn, which go round the completion ring more than twice, return
@@ -825,6 +828,34 @@ coverage notes describe.
        every 128-byte block is read exactly once, and no assertion fires
      - none
      - configuration, ordering
+   * - ``posted_ring_lap_default``
+     - MPS 4,096. A 4-byte device write with every B within 10 cycles, then
+       writes of 16 bytes, seven of 4,096 bytes, one of 4,048 bytes and one
+       of 16 bytes, 4 KB aligned and sent back to back as the credits allow,
+       with every B 3,000 cycles after the write's last W beat. Once all are
+       answered, an 8-byte write with B at once and the same writes again,
+       so that the second lap starts at another posted ring position.
+       Each AXI write has the address, beat count, bytes and strobes that the
+       model gives for its MWr, exactly once and in order, with ERR_STATUS
+       and CONTAIN_STATUS clear and no disable request
+     - none
+     - inbound path, flow control
+   * - ``posted_ring_random_s91``, ``_s92``, ``_s94``
+     - ``LRC_FORMAL_CONFIG``, MPS 512. 120 device writes of 1 to 512 bytes
+       at random alignments, queued at once and sent as the credits allow,
+       with each B 0 to 200 cycles after the write's last W beat. The same
+       checks as ``posted_ring_lap_default``
+     - none
+     - configuration, inbound path, flow control
+   * - ``payload_supported_reduced``, ``payload_supported_default``
+     - Device Capabilities and the posted InitFC against the model, and the
+       advertised posted data credits cover the Max_Payload_Size Supported
+       that Device Capabilities reports. With Device Control MPS set to that
+       size, eight writes (``LRC_FORMAL_CONFIG``) or four writes (default) of
+       that size reach the host within 20,000 cycles, with the same checks
+       as ``posted_ring_lap_default``
+     - none
+     - configuration, flow control
    * - ``link_down_mid_tlp``, ``link_down_cut_first_beat``,
        ``link_down_cut_middle_beat``, ``link_down_cut_before_last_beat``
      - Surprise down while a 256-byte device write is on ``link_rx``, cut
