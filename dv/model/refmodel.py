@@ -1,3 +1,4 @@
+import bisect
 from collections import defaultdict
 from dataclasses import dataclass, field
 
@@ -411,6 +412,69 @@ def beat_lanes(address, size, length, lanes=64):
     return beats
 
 
+def beat_request_ceiling(strobe, address, size):
+    """Most MWrs that one W beat can need, one for every DW with an enabled byte."""
+    dws = {byte // 4 for byte in beat_bytes(address, size) if strobe >> (byte % LANES) & 1}
+    return len(dws)
+
+
+def write_pause(quiet, own, owed):
+    """Cycles that a write's answer bound adds to the timeout plus 64.
+
+    quiet counts the cycles without WVALID after the AW handshake and before
+    the write's last W handshake. own and owed list the MWrs of every W beat
+    of the write and of the beats of older writes still owed at its AW. Each
+    MWr beyond the first of a beat holds the next beat back for a cycle.
+    """
+    return quiet + sum(count - 1 for count in own + owed if count > 1)
+
+
+@dataclass
+class WriteTrace:
+    accept: int              # AW handshake
+    requests: list           # MWrs of each W beat, in beat order
+
+
+@dataclass
+class WriteBound:
+    trace: WriteTrace
+    last_w: int              # None while a beat is owed
+    quiet: int
+    paused: int
+    latest: int              # last cycle for the B
+
+
+class WriteAnswerModel:
+    """Latest B of every write from its AW handshake, the W channel and the MWrs of its beats."""
+
+    MARGIN = 64
+
+    def __init__(self, timeout):
+        self.timeout = timeout
+
+    def bounds(self, traces, taken, idle):
+        """Bound of every write, traces in AW order.
+
+        taken holds the cycle of every W handshake and idle every cycle with
+        WVALID low, both in order, from before the first AW. W beats follow
+        AW order.
+        """
+        results = []
+        requests = []
+        for trace in traces:
+            first = len(requests)
+            requests += trace.requests
+            owed = requests[min(first, bisect.bisect_left(taken, trace.accept)):first]
+            last = first + len(trace.requests) - 1
+            last_w = taken[last] if last < len(taken) else None
+            stop = len(idle) if last_w is None else bisect.bisect_left(idle, last_w)
+            quiet = max(0, stop - bisect.bisect_right(idle, trace.accept))
+            paused = write_pause(quiet, trace.requests, owed)
+            results.append(WriteBound(trace, last_w, quiet, paused,
+                                      trace.accept + self.timeout + self.MARGIN + paused))
+        return results
+
+
 class ReadAnswerModel:
     """Response of a CPU read from its completions, the completion timeout and containment.
 
@@ -429,6 +493,22 @@ class ReadAnswerModel:
 
     def bound(self, accept):
         return accept + self.timeout + self.MARGIN
+
+    def bounds(self, reads):
+        """Latest last R beat of each read, in AR order.
+
+        reads holds (AXI ID, AR handshake) pairs, or triples that add the
+        timeout in force at the handshake. A read may also take as long as an
+        older read of its own ID.
+        """
+        latest = {}
+        result = []
+        for axi_id, accept, *timeout in reads:
+            own = accept + (timeout[0] if timeout else self.timeout) + self.MARGIN
+            bound = max(own, latest.get(axi_id, 0))
+            latest[axi_id] = bound
+            result.append(bound)
+        return result
 
     def earliest_expiry(self, accept, beats):
         return accept + self.timeout - self.PIPELINE - beats
