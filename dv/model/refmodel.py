@@ -418,21 +418,21 @@ def beat_request_ceiling(strobe, address, size):
     return len(dws)
 
 
-def write_pause(quiet, own, owed):
+def write_pause(quiet, held):
     """Cycles that a write's answer bound adds to the timeout plus 64.
 
-    quiet counts the cycles without WVALID after the AW handshake and before
-    the write's last W handshake. own and owed list the MWrs of every W beat
-    of the write and of the beats of older writes still owed at its AW. Each
-    MWr beyond the first of a beat holds the next beat back for a cycle.
+    quiet counts the cycles without WVALID and held those in which a W beat
+    was offered and not taken, both after the AW handshake and before the
+    write's last W handshake. A beat refused while the device withholds
+    posted credits is not a pause, so held must leave such cycles out.
     """
-    return quiet + sum(count - 1 for count in own + owed if count > 1)
+    return quiet + held
 
 
 @dataclass
 class WriteTrace:
     accept: int              # AW handshake
-    requests: list           # MWrs of each W beat, in beat order
+    beats: int
 
 
 @dataclass
@@ -440,37 +440,41 @@ class WriteBound:
     trace: WriteTrace
     last_w: int              # None while a beat is owed
     quiet: int
+    held: int
     paused: int
     latest: int              # last cycle for the B
 
 
+def cycles_between(cycles, first, last):
+    """Entries of a sorted cycle list after first and before last (None for no end)."""
+    stop = len(cycles) if last is None else bisect.bisect_left(cycles, last)
+    return max(0, stop - bisect.bisect_right(cycles, first))
+
+
 class WriteAnswerModel:
-    """Latest B of every write from its AW handshake, the W channel and the MWrs of its beats."""
+    """Latest B of every write from its AW handshake and the W channel."""
 
     MARGIN = 64
 
     def __init__(self, timeout):
         self.timeout = timeout
 
-    def bounds(self, traces, taken, idle):
+    def bounds(self, traces, taken, idle, held):
         """Bound of every write, traces in AW order.
 
-        taken holds the cycle of every W handshake and idle every cycle with
-        WVALID low, both in order, from before the first AW. W beats follow
-        AW order.
+        taken holds the cycle of every W handshake, idle every cycle with
+        WVALID low and held every cycle with a W beat offered and not taken,
+        all in order from before the first AW. W beats follow AW order.
         """
         results = []
-        requests = []
+        beats = 0
         for trace in traces:
-            first = len(requests)
-            requests += trace.requests
-            owed = requests[min(first, bisect.bisect_left(taken, trace.accept)):first]
-            last = first + len(trace.requests) - 1
-            last_w = taken[last] if last < len(taken) else None
-            stop = len(idle) if last_w is None else bisect.bisect_left(idle, last_w)
-            quiet = max(0, stop - bisect.bisect_right(idle, trace.accept))
-            paused = write_pause(quiet, trace.requests, owed)
-            results.append(WriteBound(trace, last_w, quiet, paused,
+            beats += trace.beats
+            last_w = taken[beats - 1] if beats <= len(taken) else None
+            quiet = cycles_between(idle, trace.accept, last_w)
+            refused = cycles_between(held, trace.accept, last_w)
+            paused = write_pause(quiet, refused)
+            results.append(WriteBound(trace, last_w, quiet, refused, paused,
                                       trace.accept + self.timeout + self.MARGIN + paused))
         return results
 

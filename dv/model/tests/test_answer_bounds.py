@@ -1,15 +1,13 @@
-from model.refmodel import (ReadAnswerModel, WriteAnswerModel, WriteTrace, beat_request_ceiling,
-                            write_pause)
+from model.refmodel import ReadAnswerModel, WriteAnswerModel, WriteTrace, beat_request_ceiling, write_pause
 
-SPARSE = 0x5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555
+SPARSE = int("55" * 64, 16)
 
 
 # WRITE PAUSE
-def test_pause_counts_quiet_cycles_and_extra_requests():
-    assert write_pause(0, [1, 1, 1], []) == 0
-    assert write_pause(5, [1, 1], []) == 5
-    assert write_pause(0, [16, 16], [4]) == 33
-    assert write_pause(2, [1, 0, 3], [1]) == 4
+def test_pause_counts_quiet_and_held_cycles():
+    assert write_pause(0, 0) == 0
+    assert write_pause(5, 0) == 5
+    assert write_pause(2, 960) == 962
 
 
 def test_request_ceiling_one_per_touched_dw():
@@ -21,37 +19,38 @@ def test_request_ceiling_one_per_touched_dw():
 
 
 # WRITE BOUND
-def test_sparse_write_bound_grows_with_its_requests():
+def test_sparse_write_bound_grows_with_held_beats():
     model = WriteAnswerModel(timeout=1024)
-    taken = list(range(11, 75))
-    bound, = model.bounds([WriteTrace(10, [16] * 64)], taken, idle=[])
-    assert bound.last_w == 74
+    taken = [11 + 16 * beat for beat in range(64)]
+    held = sorted(set(range(12, taken[-1])) - set(taken))
+    bound, = model.bounds([WriteTrace(10, 64)], taken, idle=[], held=held)
+    assert bound.last_w == taken[-1]
     assert bound.quiet == 0
-    assert bound.paused == 64 * 15
-    assert bound.latest == 10 + 1024 + 64 + 960
+    assert bound.held == 63 * 15
+    assert bound.latest == 10 + 1024 + 64 + 945
 
 
 def test_quiet_cycles_end_at_the_last_w_handshake():
     model = WriteAnswerModel(timeout=1024)
     idle = [5, 12, 13, 14, 40, 41]
-    bound, = model.bounds([WriteTrace(10, [1, 1])], taken=[11, 15], idle=idle)
+    bound, = model.bounds([WriteTrace(10, 2)], taken=[11, 15], idle=idle, held=[])
     assert bound.quiet == 3
     assert bound.latest == 10 + 1024 + 64 + 3
 
 
-def test_owed_beats_of_older_writes_count():
+def test_beats_of_older_writes_held_after_the_aw_count():
     model = WriteAnswerModel(timeout=1024)
-    traces = [WriteTrace(10, [4, 4, 4]), WriteTrace(12, [1, 2])]
+    traces = [WriteTrace(10, 3), WriteTrace(12, 2)]
     taken = [11, 16, 21, 22, 24]
-    first, second = model.bounds(traces, taken, idle=[])
-    assert first.paused == 9
-    assert second.paused == 3 + 3 + 1
-    assert second.last_w == 24
+    held = [12, 13, 14, 15, 17, 18, 19, 20, 23]
+    first, second = model.bounds(traces, taken, idle=[], held=held)
+    assert first.last_w == 21 and first.paused == 8
+    assert second.last_w == 24 and second.paused == 8
 
 
 def test_write_still_owed_counts_every_quiet_cycle():
     model = WriteAnswerModel(timeout=1024)
-    bound, = model.bounds([WriteTrace(10, [1, 1])], taken=[11], idle=[12, 13, 14])
+    bound, = model.bounds([WriteTrace(10, 2)], taken=[11], idle=[12, 13, 14], held=[])
     assert bound.last_w is None
     assert bound.quiet == 3
 
