@@ -104,7 +104,32 @@ does not fix the deadline, so the model allows both answers in a window:
 The 76 cycles are 64 for the answer pipeline that a deadline may allow for
 and 12 for the completion path. A read whose data arrived before a drain may
 start with OKAY beats and turn SLVERR at any beat, and never back. The bound
-itself is checked for every read, whatever its response.
+itself is checked for every read, whatever its response. It is the timeout
+in force at the AR handshake plus 64 cycles, or the bound of an older read of
+the same ID when that is later (``ReadAnswerModel.bounds``).
+
+Write answers
+-------------
+
+``WriteAnswerModel`` gives the latest B of every write from the AW handshakes
+and the W channel. The bound is the AW handshake plus the timeout plus 64
+cycles plus the write's paused cycles. Two kinds of cycle count as paused,
+from the AW handshake up to the write's last W handshake:
+
+- cycles with WVALID low,
+- cycles in which a W beat is offered and not taken, unless the device has
+  run out of posted credits.
+
+The second kind covers a beat held back while the MWrs of an earlier beat
+are still leaving, which happens for every beat whose strobes need more than
+one MWr. It also covers the beats of older writes still owed at the AW,
+because the drain takes those first. We count cycles rather than MWrs
+because the link, not the emitter, sets the pace in the reduced
+configuration. The sum is formed in ``write_pause`` alone.
+
+The model does not predict how a write is split, but a W beat never needs
+more MWrs than it has DWs with an enabled byte (``beat_request_ceiling``),
+and the tests check that limit.
 
 Link partner
 ------------

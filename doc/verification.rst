@@ -718,6 +718,28 @@ coverage notes describe.
        oldest unanswered write's deadline, every write within its bound
      - none
      - DR-58, answer bound
+   * - ``sparse_write_64_beats_smallest_timeout``,
+       ``sparse_write_256_beats_smallest_timeout``,
+       ``sparse_write_64_beats_timeout_4096``
+     - One 4 KB INCR write with WSTRB 0x5555... on every beat, in 64 beats
+       of 64 bytes or 256 beats of 16 bytes, W offered in every cycle,
+       BREADY high, at a timeout of 1,024 (4,096 for the last). The device
+       returns posted credits 40 cycles after each MWr. 1,024 one-DW MWrs
+       with byte enables 0101b carry the model's bytes, B is OKAY within the
+       write answer bound of the reference model, no disable request, and
+       CONTAIN_STATUS and ERR_STATUS stay clear
+     - none
+     - DR-15, answer bound
+   * - ``reduced_random_strobe_writes_s121`` .. ``_s123``
+     - ``LRC_FORMAL_CONFIG``, timeout 1,024, posted credits as above. 24
+       writes of 25 to 30 full beats on IDs 0 to 2, most beats with random
+       strobes and some full or empty, issued in groups of one to three
+       among 16 reads on ID 3. Every write's MWrs carry the model's bytes, no
+       beat needs more MWrs than it has DWs with an enabled byte, every B is
+       OKAY within the write answer bound, every read returns the device's
+       bytes, and there is no disable request and no logged error
+     - none
+     - DR-15, answer bound, configuration
    * - ``cpl_timeout_readback``, ``timeout_ceiling_disable``,
        ``_ffff0000``, ``_ffffffff``, ``_80000000``, ``_disable_range_1``,
        ``_disable_range_a``
@@ -852,6 +874,23 @@ coverage notes describe.
        returns the device's bytes
      - none
      - DR-68, outbound port rules
+   * - ``fixed_reads_dead_device``
+     - Timeout 3,000, STORM_THRESHOLD 0, RREADY high and a device that never
+       answers. Fifteen FIXED reads of 16 beats of 64 bytes at window offset
+       0x40 plus 4 KB times their number, on IDs 1, 2 and 3 in turn, with
+       their ARs offered back to back, then a 4 KB INCR read on ID 0. Every
+       beat is SLVERR with all-ones, and every read is answered within its AR
+       plus timeout plus 64, or the bound of an older read of its ID. Prints
+       ``fixed_reads_dead_device_r_past_timeout``
+     - none
+     - answer bound, outbound port rules
+   * - ``one_beat_piece_reads_dead_device``
+     - As ``fixed_reads_dead_device`` with 100 INCR reads of two 64-byte
+       beats that start 64 bytes before a 512-byte boundary, so that both
+       pieces of each read are one beat long, on sixteen IDs in turn. Prints
+       ``one_beat_piece_reads_dead_device_r_past_timeout``
+     - none
+     - answer bound
    * - ``random_traffic_s11`` .. ``random_traffic_s41``
      - Four CPU and three device threads with random sizes, alignments,
        backpressure on every channel and the link, and MPS, strict mode, the

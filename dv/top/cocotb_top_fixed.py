@@ -37,14 +37,15 @@ async def issue_back_to_back(tb, shapes):
 def answer_errors(tb, reads):
     """SLVERR with all-ones on every beat, each read within its bound or that of an older read of its ID."""
     requests = sorted((read.request() for read in reads), key=lambda request: request.accept_cycle)
-    bounds = ReadAnswerModel(TIMEOUT).bounds([(request.axi_id, request.accept_cycle) for request in requests])
+    model = ReadAnswerModel(TIMEOUT)
+    bounds = model.bounds([(request.axi_id, request.accept_cycle) for request in requests])
     errors = []
     for request, bound in zip(requests, bounds):
         read = next(read for read in reads if read.request() is request)
         name = f"read ID {read.axi_id} at {read.address:#x} accepted at {request.accept_cycle}"
         lanes = burst_lanes(read.address, read.size, read.beats, read.burst)
         expected = bytes([ALL_ONES]) * sum(count for _, _, count in lanes)
-        errors += [f"{name}: {error}" for error in ReadAnswerModel(TIMEOUT).beat_errors(
+        errors += [f"{name}: {error}" for error in model.beat_errors(
             request.responses, request.data, read.address, read.size, expected, {SLVERR}, lanes=lanes)]
         held = tb.held.own("read", read.axi_id, request.accept_cycle, request.done_cycle)
         if request.done_cycle - held > bound:
@@ -59,9 +60,8 @@ def stimulus_errors(tb, reads):
     errors = []
     if not tb.port.swallowed:
         errors.append("no MRd reached the device")
-    offers = [request.accept_cycle for request in sorted((read.request() for read in reads),
-                                                         key=lambda request: request.accept_cycle)]
-    tb.log.info("AR handshakes after the first: %s", [cycle - offers[0] for cycle in offers])
+    accepted = sorted(read.request().accept_cycle for read in reads)
+    tb.log.info("AR handshakes after the first: %s", [cycle - accepted[0] for cycle in accepted])
     return errors
 
 
