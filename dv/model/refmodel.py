@@ -1,3 +1,4 @@
+import bisect
 from collections import defaultdict
 from dataclasses import dataclass, field
 
@@ -422,6 +423,73 @@ def beat_lanes(address, size, length, lanes=64):
     return beats
 
 
+def beat_request_ceiling(strobe, address, size):
+    """Most MWrs that one W beat can need, one for every DW with an enabled byte."""
+    dws = {byte // 4 for byte in beat_bytes(address, size) if strobe >> (byte % LANES) & 1}
+    return len(dws)
+
+
+def write_pause(quiet, held):
+    """Cycles that a write's answer bound adds to the timeout plus 64.
+
+    quiet counts the cycles without WVALID and held those in which a W beat
+    was offered and not taken, both after the AW handshake and before the
+    write's last W handshake. A beat refused while the device withholds
+    posted credits is not a pause, so held must leave such cycles out.
+    """
+    return quiet + held
+
+
+@dataclass
+class WriteTrace:
+    accept: int              # AW handshake
+    beats: int
+
+
+@dataclass
+class WriteBound:
+    trace: WriteTrace
+    last_w: int              # None while a beat is owed
+    quiet: int
+    held: int
+    paused: int
+    latest: int              # last cycle for the B
+
+
+def cycles_between(cycles, first, last):
+    """Entries of a sorted cycle list after first and before last (None for no end)."""
+    stop = len(cycles) if last is None else bisect.bisect_left(cycles, last)
+    return max(0, stop - bisect.bisect_right(cycles, first))
+
+
+class WriteAnswerModel:
+    """Latest B of every write from its AW handshake and the W channel."""
+
+    MARGIN = 64
+
+    def __init__(self, timeout):
+        self.timeout = timeout
+
+    def bounds(self, traces, taken, idle, held):
+        """Bound of every write, traces in AW order.
+
+        taken holds the cycle of every W handshake, idle every cycle with
+        WVALID low and held every cycle with a W beat offered and not taken,
+        all in order from before the first AW. W beats follow AW order.
+        """
+        results = []
+        beats = 0
+        for trace in traces:
+            beats += trace.beats
+            last_w = taken[beats - 1] if beats <= len(taken) else None
+            quiet = cycles_between(idle, trace.accept, last_w)
+            refused = cycles_between(held, trace.accept, last_w)
+            paused = write_pause(quiet, refused)
+            results.append(WriteBound(trace, last_w, quiet, refused, paused,
+                                      trace.accept + self.timeout + self.MARGIN + paused))
+        return results
+
+
 class ReadAnswerModel:
     """Response of a CPU read from its completions, the completion timeout and containment.
 
@@ -440,6 +508,22 @@ class ReadAnswerModel:
 
     def bound(self, accept):
         return accept + self.timeout + self.MARGIN
+
+    def bounds(self, reads):
+        """Latest last R beat of each read, in AR order.
+
+        reads holds (AXI ID, AR handshake) pairs, or triples that add the
+        timeout in force at the handshake. A read may also take as long as an
+        older read of its own ID.
+        """
+        latest = {}
+        result = []
+        for axi_id, accept, *timeout in reads:
+            own = accept + (timeout[0] if timeout else self.timeout) + self.MARGIN
+            bound = max(own, latest.get(axi_id, 0))
+            latest[axi_id] = bound
+            result.append(bound)
+        return result
 
     def earliest_expiry(self, accept, beats):
         return accept + self.timeout - self.PIPELINE - beats
