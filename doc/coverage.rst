@@ -135,7 +135,7 @@ below the length of the hold or wait that its test applies.
      - Reset released after at least 16 cycles in reset with AWREADY, WREADY,
        ARREADY, PREADY and ``link_tx_valid`` low
    * - ``cp_fc_init``
-     - DL_Active entered with allocated credits of P 127/2047, NP 127/16 and
+     - DL_Active entered with allocated credits of P 127/2044, NP 127/16 and
        infinite completion credits
    * - ``cp_reset_link_up``
      - Reset asserted while ``link_up`` is high

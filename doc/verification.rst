@@ -103,7 +103,7 @@ coverage notes describe.
      - Covers
    * - ``bring_up``
      - Ready and valid outputs low in reset, disable request asserted after
-       reset, FC init values P 127/2047, NP 127/16, Cpl infinite, DL_Active,
+       reset, FC init values P 127/2044, NP 127/16, Cpl infinite, DL_Active,
        ID and link status registers
      - ``cp_reset_quiet``, ``cp_fc_init``
      - DR-10

@@ -4,6 +4,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from env.ltssm import signal_bit
 from env.pcie_adapter import describe_peer, enumerate_ecam, peer_tree
 from model.refmodel import DECERR, OKAY, SLVERR
+from model.rules import expected_initfc, named_config
 from tb import BAR2_SIZE, BAR_SIZE, ECAM_WINDOW, HOLE, MEM_WINDOW, Testbench
 
 
@@ -32,7 +33,8 @@ async def bring_up(dut):
     assert signal_bit(dut.link_disable_req, default=0) == 1, "link_disable_req low after reset"
     await tb.link_active()
     assert tb.driver.ltssm.downs == 0 and tb.driver.ltssm.ups == 1
-    assert tb.link.peer_initfc == {"P": (127, 2047), "NP": (127, 16), "CPL": (0, 0)}, tb.link.peer_initfc
+    expected = expected_initfc(named_config("LRC_DEFAULT_CONFIG"))
+    assert tb.link.peer_initfc == expected, tb.link.peer_initfc
 
     value = await tb.read_reg("LRC_ID")
     assert value == tb.reg("LRC_ID_RESET"), f"ID {value:#x}"

@@ -11,7 +11,7 @@ from env.link_model import LinkConfig
 from env.ltssm import signal_bit
 from env.packets import Packet, tlp_packet
 from env.tlp import CPL_CA, ERR_FATAL, MSG_ROUTE_RC, cpl_tlp, decode, mrd_tlp, msg_tlp, mwr_tlp
-from model.rules import read_bytes_wanted
+from model.rules import expected_initfc, named_config, read_bytes_wanted
 from model.refmodel import ErrorExpectation
 from model.scoreboard import SLVERR, AxiRequest, ContainmentChecker, TagScoreboard
 from tb import CLOCK_PS, DEVICE_ID, HOST_BUFFER, MEM_WINDOW, Testbench, measure
@@ -203,19 +203,21 @@ async def dr1_posted_ring_full_with_bad_tlps(dut):
     assert tb.link.stats["tx_duplicates"] and tb.link.stats["tx_corrupted"]
 
     # RING FULL
-    # At MPS 512 the advertised 2,047 data credits (32,752 bytes) fit in 64
-    # TLPs, within the header credits, so the ring can be left 16 bytes short
-    # of full. Bad TLPs then need no credit: duplicates of accepted TLPs, and
-    # corrupted or nullified ones carrying the next sequence number.
+    # At MPS 512 the advertised posted data credits fit in 64 TLPs, within
+    # the header credits, so the ring can be filled to the last credit. Bad
+    # TLPs then need no credit: duplicates of accepted TLPs, and corrupted or
+    # nullified ones carrying the next sequence number.
     injector = PacketInjector(tb.link)
     await tb.write_reg("LRC_CFG_DEVICE_CONTROL", 2 << tb.reg("LRC_CFG_DEVCTL_MPS_SHIFT")
                        | 2 << tb.reg("LRC_CFG_DEVCTL_MRRS_SHIFT"))
     tb.bridge.mps_code = 2
-    await tb.wait_for(lambda: posted_credits_left(tb.link) == (127, 2047), 40000, "posted credits returned")
+    advertised = expected_initfc(named_config("LRC_DEFAULT_CONFIG"))["P"]
+    await tb.wait_for(lambda: posted_credits_left(tb.link) == advertised, 40000, "posted credits returned")
     tb.host.held.update(("aw", "w"))
     writes_before = len(tb.host.writes)
     base = HOST_BUFFER + 0x20000
-    sizes = [512] * 63 + [496]
+    ring_bytes = advertised[1] * 16
+    sizes = [512] * (ring_bytes // 512) + [ring_bytes % 512]
     for index, size in enumerate(sizes):
         tb.device_write(base + 0x200 * index, fill(300 + index, size))
     await tb.wait_for(lambda: not tb.link.tx_app and not tb.link.replay_buffer, 20000,

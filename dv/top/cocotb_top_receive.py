@@ -8,7 +8,7 @@ from env.link_model import LinkConfig, tlp_credits
 from env.packets import DW_PER_BEAT
 from env.tlp import decode, mrd_tlp, mwr_tlp
 from model.refmodel import ErrorExpectation
-from model.rules import (beyond_credits, check_completions, initfc_fit_errors, named_config,
+from model.rules import (beyond_credits, check_completions, expected_initfc, initfc_fit_errors, named_config,
                          own_error_message, root_error_status)
 from model.scoreboard import ExactlyOnce, WriteByteScoreboard
 from tb import BAR0_PCIE, DEVICE_ID, HOST_BUFFER, MEM_WINDOW, Testbench
@@ -162,7 +162,8 @@ async def rx_overflow_posted(dut):
     tb = Testbench(dut, link_config=LinkConfig(name="device", seed=41))
     await tb.bring_up()
     await allow_overflow(tb)
-    await tb.wait_for(lambda: posted_credits_left(tb.link) == (127, 2047), 20000, "posted credits returned")
+    advertised = expected_initfc(named_config("LRC_DEFAULT_CONFIG"))["P"]
+    await tb.wait_for(lambda: posted_credits_left(tb.link) == advertised, 20000, "posted credits returned")
     rng = random.Random(41)
     sends = SendLog(tb.link)
     tb.link.config.ignore_peer_credits = True

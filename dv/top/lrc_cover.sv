@@ -277,7 +277,7 @@ module lrc_cover
   // reset and link bring-up
   cp_reset_quiet: cover property ($rose(rst_n) && reset_quiet_cycles >= 16'd16);
   cp_fc_init: cover property (disable iff (!rst_n)
-      $rose(dl_state == DL_ACTIVE) && rx_credits.p.hdr == 8'd127 && rx_credits.p.data == 12'd2047 &&
+      $rose(dl_state == DL_ACTIVE) && rx_credits.p.hdr == 8'd127 && rx_credits.p.data == 12'd2044 &&
       rx_credits.np.hdr == 8'd127 && rx_credits.np.data == 12'd16 && rx_credits.cpl.hdr_inf &&
       rx_credits.cpl.data_inf);
   cp_reset_link_up: cover property ($fell(rst_n) && link_up);
