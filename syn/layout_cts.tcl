@@ -10,7 +10,15 @@
 proc lrc_port_delays_on_clock_tree { } {
   set early ""
   set late ""
+  set block [ord::get_db_block]
   foreach pin [get_pins -of_objects [all_registers] -filter "is_clock"] {
+    # Memory macros and laid-out blocks are left out. Their clock pins sit
+    # deeper in the tree than any flip-flop, and the registers across a port
+    # in the full design are flip-flops.
+    set instance [$block findInst [get_full_name [get_cells -of_objects $pin]]]
+    if { $instance ne "NULL" && [[$instance getMaster] isBlock] } {
+      continue
+    }
     set arrival_early [get_property $pin arrival_min_rise]
     set arrival_late [get_property $pin arrival_max_rise]
     if { $arrival_early eq "" || $arrival_late eq "" } {
@@ -26,7 +34,7 @@ proc lrc_port_delays_on_clock_tree { } {
     }
   }
   if { $early eq "" } {
-    error "layout: no clock arrival at any register"
+    error "layout: no clock arrival at any flip-flop"
   }
 
   sta::redirect_string_begin
