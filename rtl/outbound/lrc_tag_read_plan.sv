@@ -121,6 +121,7 @@ module lrc_tag_read_plan
   logic                look_phantom;
   logic                ring_issue;
   logic                can_plan;
+  logic                next_taken;  // the piece after the current one is taken
 
   // DIRECT LOAD STATE
   // A direct load is decided in the release cycle from the resolved slot and
@@ -196,10 +197,12 @@ module lrc_tag_read_plan
   logic                       mode_finish;
   logic                       mode_vendor;
 
-  // The table registers its answers, so it is asked one cycle ahead: for the
-  // tag about to become current, or for the next piece's tag once the current
-  // one has started and its fields are held here. A tag that follows a
-  // one-beat tag waits one cycle for its answer.
+  // The table registers its answers, so it is asked one cycle ahead for the
+  // tag that is current in the next cycle. Whether the current piece moves on
+  // is known too late to pick the index, so once its answer is in hand the
+  // next piece's tag is asked for (the look tag, or the link of the current
+  // tag). A piece that then waits is asked for again until it moves, and the
+  // piece behind it loses one cycle.
   //
   // The load decision comes too late in the cycle to pick the table's index,
   // so the offer's first tag is asked for whenever a load is likely, judged
@@ -209,16 +212,23 @@ module lrc_tag_read_plan
   logic  [TAG_INDEX_BITS-1:0] queried_tag;
   logic                       fields_valid;
   logic                       load_likely;
+  logic                       cur_waited;  // the current piece had its answer and did not move
+  logic                       ahead;
+  logic                       follow;
 
   assign load_likely = !req_valid || (last_beat && req.answer != ANSWER_TAGS) ||
                        (cur_valid && ((req_waiting && offer_hint) || (last_beat && (tag_active || fields_valid))));
+  assign ahead = tag_active ? (!held_pending || fields_valid) : (fields_valid && !cur_waited);
+  assign follow = cur_valid ? (ahead && !look_valid) : (piece_index != '0);
 
   always_comb begin
     if (load_likely) begin
       query_tag = offer_first_tag;
+    end else if (follow) begin
+      query_tag = link_to;
     end else if (!cur_valid) begin
-      query_tag = (piece_index == '0) ? busy_first_tag : link_to;
-    end else if (tag_active && look_valid && !held_pending) begin
+      query_tag = busy_first_tag;
+    end else if (ahead) begin
       query_tag = look_tag;
     end else begin
       query_tag = cur_tag;
@@ -440,6 +450,7 @@ module lrc_tag_read_plan
   end
 
   assign order_pop = planned && req_now.answer == ANSWER_TAGS && tag_boundary;
+  assign next_taken = piece_index + 9'd1 < busy_taken;
   assign retire_valid = planned && last_beat;
 
   // A tag stops counting for its request at its first beat. It can be freed
@@ -478,6 +489,7 @@ module lrc_tag_read_plan
       tag_resp     <= AXI_RESP_OKAY;
       tag_finish   <= 1'b0;
       tag_vendor   <= 1'b0;
+      cur_waited   <= 1'b0;
       held_low     <= '0;
       held_high    <= '0;
       direct_fill  <= 1'b0;
@@ -558,6 +570,12 @@ module lrc_tag_read_plan
         held_pending <= 1'b1;
       end
 
+      if (load || direct_take || planned) begin
+        cur_waited <= 1'b0;
+      end else if (cur_valid && fields_valid) begin
+        cur_waited <= 1'b1;
+      end
+
       // piece tags, the first one loaded with the request when already taken
       if (direct_take) begin
         piece_index <= '0;
@@ -571,13 +589,18 @@ module lrc_tag_read_plan
         look_valid  <= 1'b0;
       end else if (order_pop) begin
         piece_index <= piece_index + 9'd1;
-        cur_valid   <= look_valid;
-        cur_phantom <= look_phantom;
         look_valid  <= 1'b0;
+        if (look_valid) begin
+          cur_valid   <= 1'b1;
+          cur_phantom <= look_phantom;
+        end else begin
+          cur_valid   <= next_taken;
+          cur_phantom <= piece_index + 9'd1 >= busy_real;
+        end
       end else if (req_valid && !cur_valid && piece_index < busy_taken) begin
         cur_valid   <= 1'b1;
         cur_phantom <= piece_index >= busy_real;
-      end else if (req_valid && cur_valid && !look_valid && piece_index + 9'd1 < busy_taken) begin
+      end else if (req_valid && cur_valid && !look_valid && next_taken) begin
         look_valid   <= 1'b1;
         look_phantom <= piece_index + 9'd1 >= busy_real;
         look_tag     <= link_to;
@@ -586,6 +609,9 @@ module lrc_tag_read_plan
   end
 
   // tag of the current piece
+  // Without a look tag a pop follows the link of the current tag at once, so a
+  // read of one-beat pieces moves on in every cycle. Without a next piece the
+  // old tag is kept, because its link is the one to follow later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_tag <= '0;
@@ -596,6 +622,8 @@ module lrc_tag_read_plan
     end else if (order_pop) begin
       if (look_valid) begin
         cur_tag <= look_tag;
+      end else if (next_taken) begin
+        cur_tag <= link_to;
       end
     end else if (req_valid && !cur_valid && piece_index < busy_taken) begin
       cur_tag <= (piece_index == '0) ? busy_first_tag : link_to;
@@ -618,6 +646,10 @@ module lrc_tag_read_plan
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !cur_valid && req_valid && piece_index < busy_taken && !load && !order_pop && !direct_take |=>
       cur_valid && fields_valid);
+
+  // a piece that moves on with its answer in hand passes one to the next piece
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      order_pop && !last_beat && ahead && (look_valid || next_taken) |=> cur_valid && fields_valid);
 
   // a direct load finds the planner free, and its first beat leaves in the next cycle
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

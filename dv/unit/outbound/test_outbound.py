@@ -38,15 +38,9 @@ def test_outbound_pick(testcase):
         test_dir=BUILD / f"outbound_pick_{testcase.removeprefix('test_')}")
 
 
-FIXED_STORM = "KI-124: a read of one-beat pieces plans a beat every other cycle, so back-to-back FIXED " \
-              "reads in a timeout storm are answered later than the timeout plus 64"
-
-
 @pytest.mark.parametrize("testcase", [
-    *[pytest.param(name, marks=pytest.mark.xfail(reason=FIXED_STORM, strict=False))
-      for name in ("test_fixed_storm_narrow", "test_fixed_storm_wide", "test_fixed_storm_one_id",
-                   "test_fixed_storm_spare_tags")],
-    "test_incr_storm_same_pieces", "test_incr_storm_crossing",
+    "test_fixed_storm_narrow", "test_fixed_storm_wide", "test_fixed_storm_one_id",
+    "test_fixed_storm_spare_tags", "test_incr_storm_same_pieces", "test_incr_storm_crossing",
 ])
 def test_outbound_fixed_storm(testcase):
     run("tb_outbound", "unit.outbound.cocotb_outbound_fixed_storm", "outbound",
