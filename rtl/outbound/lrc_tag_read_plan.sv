@@ -659,24 +659,33 @@ module lrc_tag_read_plan
       direct_fill |-> can_plan && plan_push && ring_read.valid && req_now.answer == ANSWER_TAGS);
 
   // the lines of a direct load are the ones the table gives for beat 0
-  logic check_pending;
-  logic check_half;
+  logic                      check_pending;
+  logic                      check_half;
+  logic [TAG_INDEX_BITS-1:0] check_tag;
+  logic                      check_valid;
+  logic                      check_at;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_pending <= 1'b0;
       check_half    <= 1'b0;
+      check_tag     <= '0;
     end else begin
       check_pending <= direct_fill;
       if (direct_fill) begin
         check_half <= address_now[6];
+        check_tag  <= cur_tag;
       end
     end
   end
 
+  assign check_valid = (direct_fill && fields_valid) ||
+                       (check_pending && query_valid && queried_tag == check_tag);
+  assign check_at = direct_fill ? address_now[6] : check_half;
+
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      check_pending && fields_valid |-> ring_lines(
-      check_half,
+      check_valid |-> ring_lines(
+      check_at,
       13'(stored.base0),
       13'(stored.base1),
       stored.split,

@@ -10,7 +10,7 @@ WINDOW = 3  # cycles a read may be eligible before a younger one is loaded
 EARLY = 8  # a read expires this many cycles and its beats before the timeout
 FIT_MARGIN = 8  # load rule: beats plus this must be less than the oldest open read's time to expiry
 FIT_LAG = 4  # reads this close to the load rule's limit are not counted as eligible
-REFERENCE_LAG = 4  # cycles a loaded read stays the load rule's oldest open read
+REFERENCE_LAG = 4  # cycles a loaded read stays the load rule's oldest open read, also once retired
 
 
 class PassMonitor:
@@ -20,8 +20,9 @@ class PassMonitor:
     planner, and either has no older read of its ID left or the read ahead of it
     is eligible or is a ready request in the planner. A read fits the load rule
     when it is the oldest read not yet loaded, has expired, or ends its burst
-    before that read expires. Age, ID, length and deadline come from the AR log
-    of the testbench.
+    before that read expires. A read stays that reference for REFERENCE_LAG
+    cycles after its load, also when it retires within them. Age, ID, length
+    and deadline come from the AR log of the testbench.
     """
 
     def __init__(self, tb):
@@ -31,6 +32,7 @@ class PassMonitor:
         self.ticket = {}  # slot: AR index
         self.since = {}  # slot: first cycle of its current eligible run
         self.loaded_at = {}  # slot: cycle of its last load
+        self.retired = {}  # AR index: load cycle, of retired reads still within REFERENCE_LAG of their load
         self.loads = 0
         self.passes = []  # (cycle, loaded AR, passed AR, cycles eligible)
         cocotb.start_soon(self.run())
@@ -41,15 +43,17 @@ class PassMonitor:
 
     def fits(self, slot, oldest, cycle):
         index = self.ticket[slot]
-        if slot == oldest or cycle >= self.deadline(index) + 2:
+        if index == oldest or cycle >= self.deadline(index) + 2:
             return True
-        gap = self.deadline(self.ticket[oldest]) - cycle
+        gap = self.deadline(oldest) - cycle
         return self.tb.ar_log[index]["beats"] + FIT_MARGIN + FIT_LAG < gap
 
     def eligible(self, ready, busy_slot, busy_ready, busy_waiting, cycle):
-        open_slots = [slot for slot in self.ticket if slot != busy_slot or busy_waiting or
+        self.retired = {index: load for index, load in self.retired.items() if load >= cycle - REFERENCE_LAG}
+        open_reads = [index for slot, index in self.ticket.items() if slot != busy_slot or busy_waiting or
                       self.loaded_at.get(slot, cycle - REFERENCE_LAG - 1) >= cycle - REFERENCE_LAG]
-        oldest = min(open_slots, key=lambda slot: self.ticket[slot]) if open_slots else None
+        open_reads += list(self.retired)
+        oldest = min(open_reads) if open_reads else None
         chains = {}
         for slot, index in sorted(self.ticket.items(), key=lambda item: item[1]):
             chains.setdefault(self.tb.ar_log[index]["id"], []).append(slot)
@@ -101,7 +105,10 @@ class PassMonitor:
                         self.passes.append((cycle, self.ticket[loaded], self.ticket[slot], cycle - first))
 
             if int(order.retire_valid.value):
-                self.ticket.pop(int(order.retire_slot.value), None)
+                slot = int(order.retire_slot.value)
+                index = self.ticket.pop(slot, None)
+                if index is not None and slot in self.loaded_at:
+                    self.retired[index] = self.loaded_at[slot]
             if int(order.ticket_valid.value) and int(order.ticket_ready.value):
                 self.ticket[int(order.tail.value)] = accepted
                 accepted += 1
