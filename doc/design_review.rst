@@ -14,7 +14,7 @@ to DR-53 were found while they were built. DR-54 to DR-65 were found at the
 block's ports by directed tests against the base specification, the AXI4
 specification and the register map, and while they were mended. DR-66 and
 DR-67 were found in the reduced configuration, and DR-68 to DR-71 in the
-review of their mend. The table keeps each fault, its severity, the fix now
+review of their mend. DR-72 was found by a probe with reads to a dead device. The table keeps each fault, its severity, the fix now
 in the specification, and the test or run that covers it. A row whose
 covering test does not exist yet says so.
 
@@ -766,4 +766,21 @@ covering test does not exist yet says so.
        and a ticket fits against the oldest ticket not loaded four cycles
        before.
      - ``test_pick_rule_mixed`` (``dv/unit/outbound``), whose monitor counts
-       the lag
+       the lag, also for a reference ticket that has retired
+   * - DR-72
+     - Fifteen FIXED reads of 16 beats on IDs 1, 2 and 3, issued back to back
+       to a device that never answers, then a 4 KB INCR read on ID 0, at a
+       timeout of 3,000. Every FIXED beat is a piece of its own, and the
+       planner planned a piece that followed a one-beat piece one cycle late.
+       A FIXED read of L beats took 2L - 1 cycles on R against the L cycles
+       of the AR pacing, and reads were answered up to 3,218 cycles after
+       their AR.
+     - medium
+     - The planner names the next piece's tag to the table once the current
+       piece has its answer, and a piece that moves on without a look tag
+       follows the link of its tag in the same cycle. One-beat pieces are
+       planned one per cycle, and only a piece that waits costs the one
+       behind it a cycle.
+     - ``test_fixed_storm_narrow``, ``_wide``, ``_one_id``, ``_spare_tags``
+       and ``test_incr_storm_crossing`` (``dv/unit/outbound``). The
+       top-level test of the same input is not written yet.

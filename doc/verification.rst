@@ -1411,10 +1411,9 @@ Known issues
 Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
 expected failure with the same reason. The expected failures at the time of
-writing are ``test_copy_for_reused_tag`` (KI-11) and the four
-``test_fixed_storm_*`` tests (KI-124) in ``dv/unit/outbound``, and
-``release_back_to_back_s95`` and ``_s96`` in ``dv/top/test_top_release.py``
-(KI-89).
+writing are ``test_copy_for_reused_tag`` (KI-11) in ``dv/unit/outbound``,
+and ``release_back_to_back_s95`` and ``_s96`` in
+``dv/top/test_top_release.py`` (KI-89).
 
 The kind of each line is one of these:
 
@@ -1429,7 +1428,6 @@ Only KI-11 can return wrong data to the host, and only when a device sends
 one completion twice. PCI Express gives a completion no field that tells two
 lives of one tag apart, so a root port cannot reject such a copy in every case.
 No other line is a known corruption of host data or a hang of an AXI channel.
-KI-124 breaks the answer bound but not the answer.
 
 .. list-table::
    :header-rows: 1
@@ -2038,26 +2036,6 @@ KI-124 breaks the answer bound but not the answer.
        per read, and not tested. Copies of one completion are outside the
        base specification, and what the block does when the ring, the
        records or the queue then overflow has not been checked.
-   * - KI-124
-     - Reads to a dead device made of FIXED bursts, issued back to back, are
-       answered later than the timeout plus 64. Every FIXED beat is a piece
-       of its own, and the planner plans a piece that follows a one-beat
-       piece one cycle late, because it keeps the tag chain only one piece
-       ahead. A FIXED read of L beats therefore takes 2L - 1 cycles on R
-       against the L cycles of the AR pacing. At a timeout of 3,000,
-       ``test_fixed_storm_narrow`` (``dv/unit/outbound``, expected failure)
-       answers fifteen 16-beat reads 3,008 to 3,218 cycles after their AR,
-       and the 4 KB read behind them at 3,218.
-     - defect
-     - Found by a probe. The answer bound argument of the tag tracker's
-       Timeouts section counts one cycle per beat, and the wait after a
-       one-beat tag was listed only as a rate limit. Beat size, the number of
-       IDs and the free read tags make no difference, and 2 KB INCR reads with
-       the same piece count stay within the bound. INCR reads that start
-       with a one-beat piece add one cycle each and stay inside the bound
-       only because at most 64 reads are outstanding (worst 3,059 in
-       ``test_incr_storm_crossing``). The mend is to keep the chain two
-       pieces ahead in the planner, or to pace FIXED ARs at 2L - 1 cycles.
 
 Not covered
 -----------

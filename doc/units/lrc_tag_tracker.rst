@@ -425,9 +425,12 @@ through bypass registers, because a register file returns the old row when a
 row is read and written together. The status of a tag released in the query
 cycle is taken from the second stage. Once the first beat of a tag is planned,
 the engine holds the ring lines of both halves of the tag in registers, so a
-later beat of the tag reads the ring by a choice between them, and asks for
-the next piece's tag. A tag that follows a one-beat tag of the same burst therefore waits one
-cycle.
+later beat of the tag reads the ring by a choice between them.
+
+Whether the current piece moves on is decided too late in the cycle to choose
+the index. The engine therefore names the next piece's tag as soon as the
+answer for the current one is in hand. A piece that then waits (for its
+completion, for R credits or for the walk) is named again until it moves.
 
 The engine chooses the tag it names from registers only. It names the first
 tag of the offered ticket whenever a load is likely: the planner is idle, it
@@ -579,7 +582,8 @@ way as soon as another ticket is ready, or to a direct load (see Pipeline and
 latency). The planner serves one ticket
 one beat per cycle, walks the beat addresses with the AXI rules and moves to
 the next tag at the same points where lrc_axi_out cut the pieces. The tag of
-the next piece is read from the chain one piece ahead. At the first beat of
+the next piece is the look tag, read from the chain one piece ahead, or the
+link of the current tag when no look tag is held yet. At the first beat of
 each tag it decides:
 
 .. list-table::
@@ -742,6 +746,8 @@ where g counts the cycles after t0 in which no beat is planned (pick, load and
 the waits for the walk) and the cycles from the last plan
 to R. The bound of T + 64 holds while g stays below 68. Every beat is one ring
 access of two lines, whatever the alignment of its data, so no beat adds to g.
+A piece of one beat (every beat of a FIXED burst, for example) is followed by
+the next piece in the next cycle, so pieces add nothing to g either.
 A held read that turns ready is started in the next cycle, ahead of the pick
 and of a direct load, and a ready read waits at most three cycles for the
 pick. With no queue ahead a read's last beat leaves T - 2 to T cycles after
@@ -1120,8 +1126,9 @@ Decisions and limits
   completions (lrc_order holding them behind posted writes while more arrive)
   drops the newer reports, and their releases take the late path, one cycle
   later and without a direct load.
-- A tag that follows a one-beat tag in the same burst waits one cycle for the
-  table's registered answer.
+- The piece behind one that waited with its table answer in hand, or behind
+  a direct load whose first tag has one beat, waits one cycle for the table's
+  registered answer.
 - Up to 64 read tickets and 32 write tickets are outstanding. lrc_axi_out then
   holds further requests off.
 - The read slots keep in flops only what is looked at for every slot each
@@ -1258,7 +1265,7 @@ Python model of the rules above.
    * - ``test_pick_rule_storm``
      - the traffic of ``test_timeout_storm_73``, every answer within the timeout plus 64
    * - ``test_fixed_storm_narrow``, ``_wide``, ``_one_id``, ``_spare_tags``, ``test_incr_storm_same_pieces``, ``test_incr_storm_crossing``
-     - timeout 3,000 and dead reads issued back to back. Fifteen FIXED reads of 16 beats of 4 or 64 bytes on IDs 1 to 3 or on ID 1 alone, or fifteen 2 KB INCR reads of 16 pieces, each followed by a 4 KB read on ID 0. Also eight FIXED reads that leave read tags free, and 64 INCR reads of two full beats across a 128-byte boundary. Every read SLVERR with all-ones on every beat within the timeout plus 64 of its AR, or within the bound of an older read of its ID, one report each, and no tag quarantined after the late completions (expected failure for the FIXED reads)
+     - timeout 3,000 and dead reads issued back to back. Fifteen FIXED reads of 16 beats of 4 or 64 bytes on IDs 1 to 3 or on ID 1 alone, or fifteen 2 KB INCR reads of 16 pieces, each followed by a 4 KB read on ID 0. Also eight FIXED reads that leave read tags free, and 64 INCR reads of two full beats across a 128-byte boundary. Every read SLVERR with all-ones on every beat within the timeout plus 64 of its AR, or within the bound of an older read of its ID, one report each, and no tag quarantined after the late completions
    * - ``test_load_rule_long_younger``
      - timeout 3,000, an older one-beat read that completes shortly before its expiry, with a burst of 256, 64 or 128 beats and a one-beat read on two other IDs that turn ready about 100 cycles before that expiry. Every answer OKAY within the timeout plus 64, and the older read leaves before the 256-beat burst
    * - ``test_release_at_walk_timeout``

@@ -109,12 +109,12 @@ top-level tests write to `build/measurements.txt`.
 | Link up to DL_Active, root port and a device that waits for InitFC2 | 20 and 21 cycles | reported | `fc_init2_link_up_to_dl_active` (`test_top_link.py`) |
 | RTL lines and branches covered | 98.9 % and 98.1 %, 101 of 101 cover points | at least 90 % each, every cover point | `make coverage` |
 | Mutants | 33 of 34 caught, mutant 3 waived (KI-19) | every one caught, at most two waived | `make mutants` |
-| `make test` (395 tests and 7 expected failures) | 21.8 minutes on eight cores shared with synthesis | | `.ci/run` |
+| `make test` (395 tests and 3 expected failures) | 21.8 minutes on eight cores shared with synthesis | | `.ci/run` |
 | `.ci/run` (`make ci`) | 39.1 minutes on eight cores shared with synthesis and a gate-level run | aim of 30 minutes | `.ci/run` |
 | `.ci/run` (`make ci`) on two cores, an earlier version with 286 tests | 55.9 minutes (lint and elaboration 1.5, `make test` 31.7, formal 2.0, `make mutants` 20.5) | aim of 30 minutes | `.ci/run` under `taskset -c 0,1` |
 
-The expected failures are KI-11, the two back-to-back release tests of
-KI-89 and the four FIXED read storm tests of KI-124. `make formal` passes in the same run. The two-core run used the two
+The expected failures are KI-11 and the two back-to-back release tests of
+KI-89. `make formal` passes in the same run. The two-core run used the two
 cores that `taskset` left it while other builds ran on the other six. Models
 compile through ccache, which `.ci/run` installs when it is missing (KI-86),
 and `doc/verification.rst` gives the run time per step. `make model` results
@@ -168,9 +168,8 @@ described in `doc/layout.rst`.
 This version is not release 1.0. In the way are the timing of the tag
 tracker and of the full design (KI-29), the layout of the units not yet laid
 out (KI-2, KI-84, KI-105, KI-112), the idle R cycles between one-beat reads
-whose completions arrive back to back (KI-89), completion copies from a
-faulty device that no reservation covers (KI-123), and reads made of FIXED
-bursts to a dead device, which are answered past the answer bound (KI-124). The known issues are listed in
+whose completions arrive back to back (KI-89) and completion copies from a
+faulty device that no reservation covers (KI-123). The known issues are listed in
 `doc/verification.rst`, each with its kind. The only one that can return wrong
 data to the host is KI-11, a completion that a device sends twice for a tag
 that was since reused, which PCI Express gives a root port no means to tell
