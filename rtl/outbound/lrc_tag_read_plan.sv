@@ -212,13 +212,15 @@ module lrc_tag_read_plan
   logic  [TAG_INDEX_BITS-1:0] queried_tag;
   logic                       fields_valid;
   logic                       load_likely;
+  logic                       cur_asked;  // the answer is for the current tag, from registers
   logic                       cur_waited;  // the current piece had its answer and did not move
   logic                       ahead;
   logic                       follow;
+  logic                       asked_next;
 
   assign load_likely = !req_valid || (last_beat && req.answer != ANSWER_TAGS) ||
                        (cur_valid && ((req_waiting && offer_hint) || (last_beat && (tag_active || fields_valid))));
-  assign ahead = tag_active ? (!held_pending || fields_valid) : (fields_valid && !cur_waited);
+  assign ahead = tag_active ? (!held_pending || cur_asked) : (cur_asked && !cur_waited);
   assign follow = cur_valid ? (ahead && !look_valid) : (piece_index != '0);
 
   always_comb begin
@@ -235,13 +237,36 @@ module lrc_tag_read_plan
     end
   end
 
+  // The compare behind fields_valid is kept off the index. Whether the tag
+  // named now is current in the next cycle follows from the branch taken,
+  // which misses only a chance match. The late pop and load select last.
+  logic asked_if_pop;
+  logic asked_if_stay;
+
+  always_comb begin
+    if (follow || !cur_valid) begin
+      asked_if_pop  = cur_valid && !look_valid && next_taken;
+      asked_if_stay = !cur_valid && req_valid && piece_index < busy_taken;
+    end else begin
+      asked_if_pop  = ahead;
+      asked_if_stay = !ahead;
+    end
+    if (load_likely) begin
+      asked_next = load;
+    end else begin
+      asked_next = !load && !direct_take && (order_pop ? asked_if_pop : asked_if_stay);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       query_valid <= 1'b0;
       queried_tag <= '0;
+      cur_asked   <= 1'b0;
     end else begin
       query_valid <= 1'b1;
       queried_tag <= query_tag;
+      cur_asked   <= asked_next;
     end
   end
 
@@ -647,6 +672,8 @@ module lrc_tag_read_plan
       !cur_valid && req_valid && piece_index < busy_taken && !load && !order_pop && !direct_take |=>
       cur_valid && fields_valid);
 
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cur_asked |-> fields_valid);
+
   // a piece that moves on with its answer in hand passes one to the next piece
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       order_pop && !last_beat && ahead && (look_valid || next_taken) |=> cur_valid && fields_valid);
@@ -683,15 +710,8 @@ module lrc_tag_read_plan
                        (check_pending && query_valid && queried_tag == check_tag);
   assign check_at = direct_fill ? address_now[6] : check_half;
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      check_valid |-> ring_lines(
-      check_at,
-      13'(stored.base0),
-      13'(stored.base1),
-      stored.split,
-      stored.first_dw,
-      stored.length,
-      LINE_MASK
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_valid |-> ring_lines(
+      check_at, 13'(stored.base0), 13'(stored.base1), stored.split, stored.first_dw, stored.length, LINE_MASK
   ) == direct_held);
 
   // the short line arithmetic agrees with ring_lines
