@@ -14,9 +14,9 @@ to DR-53 were found while they were built. DR-54 to DR-65 were found at the
 block's ports by directed tests against the base specification, the AXI4
 specification and the register map, and while they were mended. DR-66 and
 DR-67 were found in the reduced configuration, and DR-68 to DR-71 in the
-review of their mend. DR-72 was found by a probe with reads to a dead device. The table keeps each fault, its severity, the fix now
-in the specification, and the test or run that covers it. A row whose
-covering test does not exist yet says so.
+review of their mend. DR-72 was found by a probe with reads to a dead
+device. The table keeps each fault, its severity, the fix now in the
+specification, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -782,5 +782,6 @@ covering test does not exist yet says so.
        planned one per cycle, and only a piece that waits costs the one
        behind it a cycle.
      - ``test_fixed_storm_narrow``, ``_wide``, ``_one_id``, ``_spare_tags``
-       and ``test_incr_storm_crossing`` (``dv/unit/outbound``). The
-       top-level test of the same input is not written yet.
+       and ``test_incr_storm_crossing`` (``dv/unit/outbound``), and
+       ``fixed_reads_dead_device`` and ``one_beat_piece_reads_dead_device``
+       (``test_top_fixed.py``)
