@@ -93,6 +93,15 @@ package lrc_pkg;
   localparam int unsigned PIECE_DW = 32;  // one 128-byte block
   localparam int unsigned RESERVE_MARGIN_DW = 64;  // ring DWs kept back for non-posted requests
 
+  // The last line of a receive ring is never filled. The line being assembled
+  // then never shares its row with DWs of the previous lap that the consumer
+  // still holds, so its write never has to wait.
+  localparam int unsigned RING_SPARE_DW = DW_PER_BEAT;
+  localparam int unsigned DATA_CREDIT_BYTES = 16;
+  localparam int unsigned DATA_CREDIT_LIMIT = 2047;  // unscaled 12-bit field
+  localparam int unsigned MIN_PAYLOAD_BYTES = 128;
+  localparam int unsigned MAX_PAYLOAD_CODE = 5;  // 4096 bytes
+
   function automatic int unsigned cfg_read_tags(input lrc_config_t cfg);
     return cfg.num_tags - cfg.np_write_tags;
   endfunction
@@ -104,10 +113,11 @@ package lrc_pkg;
 
   // A read's first piece reserves 32 DWs for every piece of it, and only
   // while the ring less the margin has that room. Non-posted requests
-  // reserve one DW each without the check, so the margin must cover them.
+  // reserve one DW each without the check, so the margin must cover them
+  // and the spare line of the ring.
   function automatic bit cfg_cpl_ring_ok(input lrc_config_t cfg);
     return cfg.cpl_ring_bytes / 4 >= MAX_READ_PIECES * PIECE_DW + RESERVE_MARGIN_DW &&
-        cfg.np_write_tags <= RESERVE_MARGIN_DW;
+        cfg.np_write_tags + RING_SPARE_DW <= RESERVE_MARGIN_DW;
   endfunction
 
   // At the 64-byte RCB a piece draws two completions at most, and a
@@ -124,6 +134,35 @@ package lrc_pkg;
   // written without the subtraction, so a tag count below the rule cannot wrap
   function automatic bit cfg_cpl_queue_ok(input lrc_config_t cfg);
     return cfg.cpl_hdr_depth + cfg.np_write_tags >= 2 * cfg.num_tags;
+  endfunction
+
+  // posted data credits cover the ring less its spare line
+  function automatic int unsigned cfg_posted_data_credits(input lrc_config_t cfg);
+    int unsigned held;
+    int unsigned spare;
+    held  = cfg.posted_ring_bytes / DATA_CREDIT_BYTES;
+    spare = RING_SPARE_DW * 4 / DATA_CREDIT_BYTES;
+    if (held <= spare) begin
+      return 0;
+    end
+    return (held - spare < DATA_CREDIT_LIMIT) ? held - spare : DATA_CREDIT_LIMIT;
+  endfunction
+
+  // Max_Payload_Size Supported: the largest size the posted data credits cover
+  function automatic logic [2:0] cfg_max_payload_code(input lrc_config_t cfg);
+    logic [2:0] code;
+    code = '0;
+    for (int unsigned size = 1; size <= MAX_PAYLOAD_CODE; size++) begin
+      if (cfg_posted_data_credits(cfg) * DATA_CREDIT_BYTES >= MIN_PAYLOAD_BYTES << size) begin
+        code = 3'(size);
+      end
+    end
+    return code;
+  endfunction
+
+  // the posted data credits cover the smallest Max_Payload_Size
+  function automatic bit cfg_posted_ring_ok(input lrc_config_t cfg);
+    return cfg_posted_data_credits(cfg) * DATA_CREDIT_BYTES >= MIN_PAYLOAD_BYTES;
   endfunction
 
   // ===========================================================================

@@ -13,6 +13,7 @@ module lrc_ring_formal
 
   localparam int unsigned BYTES = 256;  // four lines, two per bank
   localparam int unsigned CAPACITY = BYTES / 4;
+  localparam int unsigned FILL_LIMIT = CAPACITY - 16;  // the last line is never filled
   localparam int unsigned PTR_BITS = $clog2(CAPACITY) + 1;
   localparam int unsigned LINE_BITS = $clog2(BYTES / BYTES_PER_BEAT);
   localparam int unsigned READ_DWS = PAIRS ? 32 : 16;  // DWs returned by one read
@@ -157,7 +158,7 @@ module lrc_ring_formal
   assign wr_count      = 5'(choice[11:8]) + 5'd1;
   assign commit        = choice[12] && !flush;
   assign base          = rollback ? commit_pos : write_pos;
-  assign fits          = pos_t'(base - free_pos) + pos_t'(wr_count) <= pos_t'(CAPACITY);
+  assign fits          = pos_t'(base - free_pos) + pos_t'(wr_count) <= pos_t'(FILL_LIMIT);
   assign hold_active   = hold && !rollback;
   assign accept        = wr_valid && fits && !hold_active && !flush;
   assign drop          = wr_valid && !accept && !flush;
@@ -229,10 +230,9 @@ module lrc_ring_formal
   // ===========================================================================
   // READS
   // ===========================================================================
-  // A DW is checked when it is committed and the consumer can read it: the
-  // DWs of the next lap in the line that holds free_ptr are not yet written.
-  // The second line of a pair is checked when it is used, and must read as
-  // zero without flags otherwise.
+  // Every committed DW is checked, also when the consumer reads it while
+  // older DWs of its line are not released. The second line of a pair is
+  // checked when it is used, and must read as zero without flags otherwise.
   logic                 read_go;
   logic [LINE_BITS-1:0] read_line;
   logic [1:0]           read_valid_pipe;
@@ -255,8 +255,7 @@ module lrc_ring_formal
       pos_t position;
       index        = pos_t'({read_line, 4'd0}) + pos_t'(dw);
       position     = free_pos + (pos_t'(index - free_pos) & pos_t'(CAPACITY - 1));
-      check_now[dw] = (dw < 16 || rd_second) && precedes(position, commit_pos, free_pos) &&
-          pos_t'(position - free_pos) < pos_t'(CAPACITY - 32'(free_pos[3:0]));
+      check_now[dw] = (dw < 16 || rd_second) && precedes(position, commit_pos, free_pos);
       mark_now[dw]  = tracking && position == tracked_pos;
     end
   end
@@ -312,7 +311,7 @@ module lrc_ring_formal
   assign holds.write_match      = wr_ptr == ring_ptr_t'(write_pos);
   assign holds.commit_match     = committed_ptr == ring_ptr_t'(commit_pos);
   assign holds.overflow_match   = overflow == (hold_active || drop);
-  assign holds.within_capacity  = pos_t'(write_pos - free_pos) <= pos_t'(CAPACITY);
+  assign holds.within_capacity  = pos_t'(write_pos - free_pos) <= pos_t'(FILL_LIMIT);
   assign holds.commit_order     = pos_t'(commit_pos - free_pos) <= pos_t'(write_pos - free_pos);
   assign holds.read_valid_match = !CHECK_DATA || rd_data_valid == read_valid_pipe[1];
   assign holds.data_match       = !CHECK_DATA || !read_valid_pipe[1] || data_ok;
@@ -349,7 +348,7 @@ module lrc_ring_formal
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !flush && !accept |-> overflow);
   assert property (@(posedge clk) disable iff (!rst_n)
       overflow && !commit && !rollback && !flush ##1 wr_valid && !rollback && !flush |-> overflow);
-  assert property (@(posedge clk) disable iff (!rst_n) pos_t'(wr_ptr - free_ptr) <= pos_t'(CAPACITY));
+  assert property (@(posedge clk) disable iff (!rst_n) pos_t'(wr_ptr - free_ptr) <= pos_t'(FILL_LIMIT));
   assert property (@(posedge clk) disable iff (!rst_n)
       pos_t'(committed_ptr - free_ptr) <= pos_t'(wr_ptr - free_ptr));
   assert property (@(posedge clk) disable iff (!rst_n) read_go |-> ##2 rd_data_valid);

@@ -46,6 +46,7 @@ module lrc_ring
   localparam int unsigned DWS = DW_PER_BEAT;
   localparam int unsigned OFFSET_BITS = DW_INDEX_BITS;
   localparam int unsigned CAPACITY = BYTES / 4;  // DWs
+  localparam int unsigned FILL_LIMIT = CAPACITY - RING_SPARE_DW;
   localparam int unsigned PTR_BITS = $clog2(CAPACITY) + 1;
   localparam int unsigned LINE_PTR_BITS = LINE_BITS + 1;
   localparam int unsigned BANKS = 2;
@@ -65,7 +66,6 @@ module lrc_ring
   pos_t                    commit_pos;
   line_t                   assembly;  // line of write_pos
   line_t                   committed_line;  // line of commit_pos, valid below its offset
-  logic                    pending;  // assembly holds committed DWs not yet written
   logic                    overflow_hold;
   logic      [HISTORY-1:0] history_valid;  // lines completed since the last rollback
   line_ptr_t               history_line                                                  [HISTORY];
@@ -115,10 +115,11 @@ module lrc_ring
   assign base_offset = base_pos[OFFSET_BITS-1:0];
   assign base_line   = base_pos[PTR_BITS-1:OFFSET_BITS];
 
-  // Room is counted in DWs against free_ptr. A line is written whole only
-  // once the previous lap of that line is released (see pending).
+  // Room is counted in DWs against free_ptr and stops one line short of the
+  // ring. Lines are written whole at every commit, so the line of the write
+  // position must never be the line of free_ptr one lap on.
   assign room_needed = ROOM_BITS'(pos_t'(base_pos - free_pos)) + ROOM_BITS'(wr_count);
-  assign fits        = room_needed <= ROOM_BITS'(CAPACITY);
+  assign fits        = room_needed <= ROOM_BITS'(FILL_LIMIT);
   assign hold_active = overflow_hold && !rollback;
   assign accept      = wr_valid && fits && !hold_active && !flush;
   assign drop        = wr_valid && !accept && !flush;
@@ -206,25 +207,13 @@ module lrc_ring
   // written with the line after base_line, and only after a completing
   // append, so it takes carry_data and the next row when base_line is odd.
   logic                       write_first;
-  logic                       want_assembly;
-  logic                       assembly_blocked;
   logic                       write_assembly;
-  logic                       pending_next;
   logic  [         BANKS-1:0] bank_write;
-  logic  [BANK_ADDR_BITS-1:0] bank_write_addr  [BANKS];
-  line_t                      bank_write_data  [BANKS];
+  logic  [BANK_ADDR_BITS-1:0] bank_write_addr[BANKS];
+  line_t                      bank_write_data[BANKS];
 
-  // The previous lap of the line still holds DWs the consumer has not
-  // released. Writing the line now would overwrite them, so the write waits.
-  function automatic logic lap_blocked(input line_ptr_t line);
-    return line_ptr_t'(line - free_pos[PTR_BITS-1:OFFSET_BITS]) == line_ptr_t'(LINES);
-  endfunction
-
-  assign write_first      = complete;
-  assign want_assembly    = (partial_commit && commit_in_assembly) || (pending && !complete);
-  assign assembly_blocked = lap_blocked(next_line);
-  assign write_assembly   = want_assembly && !assembly_blocked && !flush;
-  assign pending_next     = want_assembly && assembly_blocked && !flush;
+  assign write_first    = complete;
+  assign write_assembly = partial_commit && commit_in_assembly && !flush;
 
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
@@ -247,18 +236,15 @@ module lrc_ring
     if (!rst_n) begin
       write_pos     <= '0;
       commit_pos    <= '0;
-      pending       <= 1'b0;
       overflow_hold <= 1'b0;
       history_valid <= '0;
     end else if (flush) begin
       write_pos     <= '0;
       commit_pos    <= '0;
-      pending       <= 1'b0;
       overflow_hold <= 1'b0;
       history_valid <= '0;
     end else begin
       write_pos     <= write_pos_next;
-      pending       <= pending_next;
       overflow_hold <= (hold_active || drop) && !commit;
       if (commit) begin
         commit_pos <= commit_in;
@@ -420,9 +406,9 @@ module lrc_ring
     $error("lrc_ring: HISTORY must be at least 2");
   end
 
-  // pointer order: free <= committed <= write, within one lap
+  // pointer order: free <= committed <= write, within the fill limit
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      pos_t'(write_pos - free_pos) <= pos_t'(CAPACITY));
+      pos_t'(write_pos - free_pos) <= pos_t'(FILL_LIMIT));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pos_t'(commit_pos - free_pos) <= pos_t'(write_pos - free_pos));
 
@@ -441,10 +427,16 @@ module lrc_ring
       bank_write_addr[next_line[0]] == next_line[LINE_BITS-1:1] &&
       bank_write_data[next_line[0]] == assembly_next);
 
-  // a completed line never overwrites unreleased DWs
+  // a line write never overwrites DWs of the previous lap that are not released
+  function automatic logic lap_blocked(input line_ptr_t line);
+    return line_ptr_t'(line - free_pos[PTR_BITS-1:OFFSET_BITS]) == line_ptr_t'(LINES);
+  endfunction
+
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) complete |-> !lap_blocked(
       base_line
   ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
+      partial_commit && commit_in_assembly |-> !lap_blocked(next_line));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wr_valid |-> wr_count inside {[1 : DWS]});
   if (LINE_BITS < $bits(rd_req.line)) begin : g_line_check
@@ -453,8 +445,6 @@ module lrc_ring
         rd_req.line
     )-1:LINE_BITS] == '0);
   end
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      pending |-> commit_pos[PTR_BITS-1:OFFSET_BITS] == write_pos[PTR_BITS-1:OFFSET_BITS]);
 `endif
 
 endmodule

@@ -82,9 +82,9 @@ module lrc_ring_pairs
 
     // DELAYED WRITE
     // The ring decides its writes late in the cycle, so a write is registered
-    // and reaches the macros of the bank a cycle later. A line whose write
-    // waited for the previous lap is readable in the cycle the ring writes it,
-    // so a read must see the writes of its own cycle and of the cycle before.
+    // and reaches the macros of the bank a cycle later. A commit rewrites the
+    // line that still holds older committed DWs, which can be read in the same
+    // cycle, so a read must see the writes of its own cycle and of the cycle before.
     // Both are still in the write registers in the data cycle of the read and
     // are forwarded from there, the newer first.
     // The rows are reset as well, so a netlist compares known rows from the

@@ -19,10 +19,8 @@ package lrc_receive_pkg;
   // ===========================================================================
   // RECEIVE CREDITS
   // ===========================================================================
-  // Unscaled limits of the 8-bit header and 12-bit data credit fields
+  // unscaled limit of the 8-bit header credit field
   localparam int unsigned HDR_CREDIT_LIMIT = 127;
-  localparam int unsigned DATA_CREDIT_LIMIT = 2047;
-  localparam int unsigned DATA_CREDIT_BYTES = 16;
   // NP data is never stored. A UR or CA completion entry carries the data
   // credits of its request, which can be every NP data credit.
   localparam int unsigned NP_DATA_CREDITS = 16;

@@ -63,18 +63,18 @@ module lrc_rx_store
   // ADVERTISED CREDITS
   // A posted header takes a posted or error message queue entry, a non-posted
   // one an NP or UR/CA queue entry, and a posted data credit 16 bytes of the
-  // posted ring, so the credits are what those hold. One data credit of the
-  // ring is never advertised. The data of the writes waiting for their data
-  // credits then stays below the ring size, which keeps the release compare
-  // below unambiguous.
+  // posted ring, so the credits are what those hold. The spare line of the
+  // ring is not advertised, because lrc_ring never fills it. The data of the
+  // writes waiting for their data credits then also stays below the ring
+  // size, which keeps the release compare below unambiguous.
+  // Max_Payload_Size Supported in lrc_cfg is derived from the same count, so
+  // the credits always cover a write of the supported size.
   function automatic int unsigned capped(input int unsigned held, input int unsigned limit);
     return (held < limit) ? held : limit;
   endfunction
 
   localparam logic [7:0] P_HDR_CREDITS = 8'(capped(CFG.p_hdr_depth, HDR_CREDIT_LIMIT));
-  localparam logic [11:0] P_DATA_CREDITS = 12'(capped(
-      CFG.posted_ring_bytes / DATA_CREDIT_BYTES - 1, DATA_CREDIT_LIMIT
-  ));
+  localparam logic [11:0] P_DATA_CREDITS = 12'(cfg_posted_data_credits(CFG));
   localparam logic [7:0] NP_HDR_CREDITS = 8'(capped(CFG.np_hdr_depth, HDR_CREDIT_LIMIT));
 
   localparam int unsigned RING_DWS_POSTED = CFG.posted_ring_bytes / 4;

@@ -189,6 +189,7 @@ module lrc_rx_tl
     localparam int unsigned BYTES = (ring == RING_POSTED) ? CFG.posted_ring_bytes :
         CFG.cpl_ring_bytes;
     localparam int unsigned CAPACITY = BYTES / 4;
+    localparam int unsigned FILL_LIMIT = CAPACITY - RING_SPARE_DW;  // as lrc_ring admits
     localparam int unsigned PTR_BITS = $clog2(CAPACITY) + 1;
     localparam int unsigned ROOM_BITS = PTR_BITS + 1;
     typedef logic [PTR_BITS-1:0] pos_t;
@@ -226,7 +227,7 @@ module lrc_rx_tl
     // both differences are formed before the rollback selects one
     assign used = rollback_live ? pos_t'(committed_pos - free_pos) : pos_t'(wr_pos - free_pos);
     assign room_needed = ROOM_BITS'(used) + ROOM_BITS'(ring_total[ring]);
-    assign fits = room_needed <= ROOM_BITS'(CAPACITY);
+    assign fits = room_needed <= ROOM_BITS'(FILL_LIMIT);
     assign hold_active = ring_hold[ring] && !rollback_live;
     assign ring_accept[ring] = ring_total[ring] != '0 && fits && !hold_active && !flush;
     assign ring_overflow[ring] = hold_active || (ring_total[ring] != '0 && !fits);

@@ -7,6 +7,7 @@ from unit.common.common_models import cycle_watchdog, reset, start_clock
 
 DWS = 16
 READ_LATENCY = 2
+SPARE_DWS = 16  # the last line of the ring is never filled
 
 
 class RingModel:
@@ -14,6 +15,7 @@ class RingModel:
 
     def __init__(self, capacity):
         self.capacity = capacity
+        self.limit = capacity - SPARE_DWS
         self.memory = {}
         self.clear()
 
@@ -32,7 +34,7 @@ class RingModel:
         hold_active = self.hold and not rollback
         drop = False
         if append is not None:
-            fits = base - self.free + len(append) <= self.capacity
+            fits = base - self.free + len(append) <= self.limit
             if fits and not hold_active:
                 for index, value in enumerate(append):
                     self.memory[(base + index) % self.capacity] = value
@@ -56,9 +58,10 @@ class RingBench:
         self.model = RingModel(int(dut.BYTES.value) // 4)
         self.reads = []  # (cycle due, [(DW in line, value)], end position, second line used)
         self.cycle = 0
+        self.read_to = 0  # next DW to read, up to a few lines ahead of the release
         self.release_to = 0
         self.stats = dict(appends=0, drops=0, commits=0, rollbacks=0, reads=0,
-                          read_stalls=0, dws_checked=0, flushes=0, lap_waits=0,
+                          read_stalls=0, dws_checked=0, flushes=0, reads_ahead=0,
                           history_commits=0, second_lines=0, reads_of_written_rows=0,
                           reads_after_written_rows=0)
         self.written_before = []  # lines written in the cycle before
@@ -116,24 +119,28 @@ class RingBench:
             model.clear()
             # reads in flight still return, with nothing left to check
             self.reads = [(due, [], 0, second) for due, _, _, second in self.reads]
+            self.read_to = 0
             self.release_to = 0
             self.written_before = []
             self.stats["flushes"] += 1
             self.cycle += 1
             return
 
-        # consumer: release what was checked, then read the line at free_ptr,
-        # and with pairs the next line as well. Pairs are read a quarter as often,
-        # so the ring still fills and drops appends.
+        # consumer: release up to a line of what was checked, then read on
+        # from the last read, and with pairs the next line as well. Reads keep
+        # their pace while the release stalls, so they run up to the committed
+        # pointer, as lrc_axi_in reads writes while older ones wait for B.
+        # Pairs are read a quarter as often.
         if rng.random() < consume_rate and self.release_to > model.free:
-            model.free = rng.randint(model.free + 1, self.release_to)
+            model.free = rng.randint(model.free + 1, min(self.release_to, (model.free // DWS + 1) * DWS))
         read = None
-        read_rate = consume_rate / 4 if self.pairs else consume_rate
-        if not self.reads and model.free < model.committed and rng.random() < read_rate:
-            line_start = model.free // DWS * DWS
+        read_rate = 0.7 / 4 if self.pairs else 0.7
+        if not self.reads and self.read_to < model.committed and rng.random() < read_rate:
+            line_start = self.read_to // DWS * DWS
             end = min(model.committed, line_start + (2 if self.pairs else 1) * DWS)
-            expected = [(p - line_start, model.memory[p % model.capacity]) for p in range(model.free, end)]
-            read = ((model.free // DWS) % self.lines, expected, end, end > line_start + DWS)
+            expected = [(p - line_start, model.memory[p % model.capacity])
+                        for p in range(self.read_to, end)]
+            read = ((self.read_to // DWS) % self.lines, expected, end, end > line_start + DWS)
 
         append = None
         if rng.random() < append_rate:
@@ -160,7 +167,7 @@ class RingBench:
         base = model.committed if rollback else model.write
         hold_active = model.hold and not rollback
         taken = (append is not None and not hold_active
-                 and base - model.free + len(append) <= model.capacity)
+                 and base - model.free + len(append) <= model.limit)
         write_next = base + (len(append) if taken else 0)
         commit_to = self.pick_commit(write_next) if rng.random() < commit_rate else None
         dut.commit.value = int(commit_to is not None)
@@ -178,7 +185,9 @@ class RingBench:
         if read is not None:
             if bool(dut.rd_ready.value):
                 self.reads.append((self.cycle + READ_LATENCY, read[1], read[2], read[3]))
+                self.read_to = read[2]
                 self.stats["reads"] += 1
+                self.stats["reads_ahead"] += read[2] - model.free > self.model.limit - DWS
                 self.stats["second_lines"] += read[3]
                 # rows written in the cycle of the read or the one before are
                 # still on their way into a register file bank
@@ -189,9 +198,7 @@ class RingBench:
             else:
                 assert not self.pairs, f"cycle {self.cycle}: pair read refused"
                 self.stats["read_stalls"] += 1
-        # internal coverage: a line write held back by the previous lap, and
-        # commits that end in a line already completed
-        self.stats["lap_waits"] += int(ring.pending.value)
+        # internal coverage: commits that end in a line already completed
         if int(ring.partial_commit.value) and not int(ring.commit_in_assembly.value):
             self.stats["history_commits"] += 1
         self.stats["appends"] += append is not None
@@ -215,10 +222,12 @@ async def start(dut, seed, cycles):
 async def random_traffic(dut):
     cycles = 12_000
     bench = await start(dut, 61, cycles)
-    # phases: balanced, consumer stalled so the ring fills, consumer fast
+    # phases: balanced, consumer stalled so the ring fills, consumer fast.
+    # A stall must last long enough to fill the 32 KB ring.
     phases = [(0.6, 0.3, 0.05, 0.7), (0.7, 0.3, 0.03, 0.05), (0.5, 0.4, 0.05, 0.95)]
+    phase_cycles = 700 if bench.lines <= 16 else 2_800
     for cycle in range(cycles - 20):
-        phase = phases[(cycle // 700) % len(phases)]
+        phase = phases[(cycle // phase_cycles) % len(phases)]
         await bench.step(*phase, flush=(cycle == cycles // 2))
     for _ in range(10):
         await bench.step(0, 0, 0, 1)
@@ -232,10 +241,7 @@ async def random_traffic(dut):
         assert stats["reads_of_written_rows"] > 10 and stats["reads_after_written_rows"] > 5
     else:
         assert stats["read_stalls"] > 20
-    # A pair consumer keeps up with the appends of this run in the 32 KB
-    # ring, so only the 1 KB ring fills there.
-    if not bench.pairs or bench.lines <= 16:
-        assert stats["drops"] > 50 and stats["lap_waits"] > 0
+    assert stats["drops"] > 50 and stats["reads_ahead"] > 0
 
 
 async def append_line(dut, bench, line, inject=None):
@@ -389,84 +395,87 @@ async def empty_dws_written_as_zero(dut):
     assert lines_checked == 60
 
 
-@cocotb.test()
-async def read_in_release_cycle(dut):
-    """A line whose write waited for the previous lap is read in the cycle that releases that lap."""
-    await release_and_read(dut, 64, 0)
+async def offer(dut, bench, count, refusals):
+    """Offer count DWs for a cycle and commit them in the next, or roll back if the ring refuses them.
 
-
-@cocotb.test()
-async def read_after_release_cycle(dut):
-    """The same line read in the cycle after the release, while its row is still being written."""
-    await release_and_read(dut, 65, 1)
-
-
-async def release_and_read(dut, seed, delay):
-    bench = await start(dut, seed, 2_000)
+    A refusal where the spare line still had room, or an append taken past it, is noted in refusals.
+    """
     model = bench.model
-    rng = bench.rng
-    ring = bench.ring
-
-    # full ring of committed lines
-    await FallingEdge(dut.clk)
-    for _ in range(bench.lines):
-        await append_line(dut, bench, [rng.getrandbits(32) for _ in range(DWS)])
-
-    # half of the first line released, then a commit inside its next lap
-    model.free = DWS // 2
-    dut.free_ptr.value = model.pointer(model.free)
-    values = [rng.getrandbits(32) for _ in range(4)]
+    values = [bench.rng.getrandbits(32) for _ in range(count)]
     data = 0
-    for value in reversed(values):
+    for value in reversed(values + [0] * (DWS - count)):
         data = (data << 32) | value
-    start_position = model.write
+    room = model.write - model.free + count <= model.capacity - SPARE_DWS
     dut.wr_valid.value = 1
     dut.wr_data.value = data
-    dut.wr_count.value = len(values)
-    dut.commit.value = 1
-    dut.commit_ptr.value = model.pointer(start_position + len(values))
-    model.cycle(values, False, start_position + len(values))
+    dut.wr_count.value = count
+    dut.free_ptr.value = model.pointer(model.free)
+    await ReadOnly()
+    taken = not bool(dut.overflow.value)
+    if taken != room:
+        refusals.append((model.write, model.free, count, taken))
     await FallingEdge(dut.clk)
     dut.wr_valid.value = 0
-    dut.commit.value = 0
-    assert int(ring.pending.value), "the line write did not wait for the previous lap"
-
-    # the rest of the lap released, and the line read in the same cycle or the next
-    line = (start_position // DWS) % bench.lines
-    model.free = DWS
-    dut.free_ptr.value = model.pointer(model.free)
-    if not delay:
-        dut.rd_valid.value = 1
-        dut.rd_line.value = line
-        dut.rd_second.value = 0
-    await ReadOnly()
-    assert int(ring.write_assembly.value), "the held line was not written in the release cycle"
-    if delay:
-        await FallingEdge(dut.clk)
-        dut.rd_valid.value = 1
-        dut.rd_line.value = line
-        dut.rd_second.value = 0
-        await ReadOnly()
-    ready = bool(dut.rd_ready.value)
-    if bench.pairs or delay:
-        assert ready, "read refused"
+    if taken:
+        for index, value in enumerate(values):
+            model.memory[(model.write + index) % model.capacity] = value
+        model.write += count
+        model.committed = model.write
+        dut.commit.value = 1
+        dut.commit_ptr.value = model.pointer(model.committed)
     else:
-        # the single-port bank refuses the read while it writes, and it is read a cycle later
-        assert not ready, "line read accepted in the cycle its bank is written"
+        dut.rollback.value = 1
+    await FallingEdge(dut.clk)
+    dut.commit.value = 0
+    dut.rollback.value = 0
+    return taken
+
+
+@cocotb.test()
+async def fill_to_limit_one_lap_ahead(dut):
+    """A ring filled as far as it takes data, with its oldest line partly released, reads back every DW.
+
+    The consumer reads the newest line while the oldest is still held, as
+    lrc_axi_in does while its writes wait for B. The newest line must never
+    be the oldest one a lap on, so its data has to be in the RAM when read.
+    """
+    bench = await start(dut, 66, 30 * (int(dut.BYTES.value) // 64) + 2_000)
+    model = bench.model
+    refusals = []
+    for free_offset in (4, 15, 1):
+        # free_ptr drops to zero after the flush, as in lrc_rx_tl
         await FallingEdge(dut.clk)
-        await ReadOnly()
-        assert bool(dut.rd_ready.value)
-    await FallingEdge(dut.clk)
-    dut.rd_valid.value = 0
-    await FallingEdge(dut.clk)
-    await ReadOnly()
-    assert bool(dut.rd_data_valid.value)
-    got = int(dut.rd_data.value)
-    for position in range(DWS):
-        word = (got >> (32 * position)) & 0xFFFFFFFF
-        expected = model.memory[(start_position + position) % model.capacity] \
-            if position < len(values) else 0
-        assert word == expected, f"line {line} DW {position}: {word:08x} != {expected:08x}"
-    if bench.pairs:
-        assert got >> 512 == 0, "unused second line not zero"
-    assert int(dut.rd_uncorrectable.value) == 0
+        dut.flush.value = 1
+        model.clear()
+        await FallingEdge(dut.clk)
+        dut.flush.value = 0
+        dut.free_ptr.value = 0
+
+        # part of a lap written and released, so the fill starts mid-ring
+        for _ in range(bench.lines // 2 + 1):
+            await offer(dut, bench, DWS, refusals)
+        model.free = model.write
+        start_position = model.write
+
+        # whole lines until one is refused, then the oldest line partly
+        # released and short writes until they are refused as well
+        while await offer(dut, bench, DWS, refusals):
+            pass
+        model.free = start_position + free_offset
+        for count in (3, 1):
+            while await offer(dut, bench, count, refusals):
+                pass
+
+        # every committed line read back, the newest last
+        for line_start in range(model.free // DWS * DWS, model.committed, DWS):
+            data, flags, corrected, uncorrectable = await read_back(dut, (line_start // DWS) % bench.lines)
+            assert flags == 0 and not corrected and not uncorrectable
+            for position in range(max(line_start, model.free), min(line_start + DWS, model.committed)):
+                got = (data >> (32 * (position - line_start))) & 0xFFFFFFFF
+                expected = model.memory[position % model.capacity]
+                assert got == expected, \
+                    f"release at +{free_offset}: DW {position} of {model.committed} committed reads " \
+                    f"{got:08x}, written {expected:08x}"
+        assert model.committed - model.free == model.capacity - SPARE_DWS, \
+            f"release at +{free_offset}: filled to {model.committed - model.free} DWs"
+    assert not refusals, f"(write, free, count, taken) against the one-line spare: {refusals}"
