@@ -3,10 +3,8 @@ module lrc_cfg
   import lrc_pkg::*;
   import lrc_ctrl_pkg::*;
 #(
-    // verilator lint_off UNUSEDPARAM
-    // Kept for the common unit parameter list, no size here depends on it.
+    // sets Max_Payload_Size Supported only
     parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG
-    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic                 clk,
     // verilator lint_off SYNCASYNCNET
@@ -53,7 +51,9 @@ module lrc_cfg
   localparam logic [7:0] INTERRUPT_PIN = 8'h01;
   localparam logic [31:0] PM_CAP_VALUE = 32'h0003_4801;
   localparam logic [31:0] PCIE_CAP_VALUE = 32'h0042_8410;
-  localparam logic [31:0] DEVICE_CAP_VALUE = 32'h0000_8FE5;
+  // Max_Payload_Size Supported is the largest payload that the posted data
+  // credits cover, 4096 bytes in the default configuration.
+  localparam logic [31:0] DEVICE_CAP_VALUE = 32'h0000_8FE0 | 32'(cfg_max_payload_code(CFG));
   localparam logic [31:0] LINK_CAP_VALUE = 32'h0018_0085;
   localparam logic [15:0] ROOT_CAP_VALUE = 16'h0001;
   localparam logic [31:0] DEVICE_CAP2_VALUE = 32'h0003_0017;

@@ -61,6 +61,11 @@ module lrc_top
     $fatal(1, "lrc_top: %0d completion queue entries, tags draw %0d", CFG.cpl_hdr_depth, CPL_DRAW);
   end
 
+  if (!cfg_posted_ring_ok(CFG)) begin : g_posted_ring_check
+    $fatal(1, "lrc_top: %0d-byte posted ring, %0d data credits cover no 128-byte payload",
+           CFG.posted_ring_bytes, cfg_posted_data_credits(CFG));
+  end
+
   // ===========================================================================
   // RESET
   // ===========================================================================
