@@ -14,13 +14,17 @@ NUM_TAGS = "lrc_top: 48 tags, not a power of two"
 READ_TAGS = "lrc_top: 30 read tags, a 4 KB read takes 32"
 CPL_RING = "lrc_top: 4096-byte completion ring with 2 non-posted tags, too small for a 4 KB read"
 CPL_QUEUE = "lrc_top: 64 completion queue entries, tags draw 126"
+CPL_RING_NP = "lrc_top: 8192-byte completion ring with 49 non-posted tags, too small for a 4 KB read"
+
+# Non-posted tags reserve a DW each past the reservation limit, and 48 leave the spare ring line free
+NP_TAGS = {"NUM_TAGS": 128, "CPL_HDR_DEPTH": 256}
 
 # sizes of LRC_FORMAL_CONFIG before the rules, which break all three
 OLD_SIZES = {"NUM_TAGS": 8, "CPL_RING_BYTES": 1024, "CPL_HDR_DEPTH": 8}
 OLD_MESSAGES = ["lrc_top: 6 read tags, a 4 KB read takes 32",
                 "lrc_top: 1024-byte completion ring with 2 non-posted tags, too small for a 4 KB read",
                 "lrc_top: 8 completion queue entries, tags draw 14"]
-ALL_MESSAGES = [NUM_TAGS, READ_TAGS, CPL_RING, CPL_QUEUE] + OLD_MESSAGES
+ALL_MESSAGES = [NUM_TAGS, READ_TAGS, CPL_RING, CPL_QUEUE, CPL_RING_NP] + OLD_MESSAGES
 
 
 def tool(name):
@@ -55,6 +59,8 @@ def check(result, expected):
     pytest.param({"NUM_TAGS": 32}, [READ_TAGS], id="read_tags"),
     pytest.param({"CPL_RING_BYTES": 4096}, [CPL_RING], id="cpl_ring"),
     pytest.param({"CPL_HDR_DEPTH": 64}, [CPL_QUEUE], id="cpl_queue"),
+    pytest.param({**NP_TAGS, "NP_WRITE_TAGS": 48}, [], id="np_tags_within_margin"),
+    pytest.param({**NP_TAGS, "NP_WRITE_TAGS": 49}, [CPL_RING_NP], id="np_tags_past_margin"),
     pytest.param(OLD_SIZES, OLD_MESSAGES, id="old_formal_sizes"),
 ])
 def test_config_rules_slang(parameters, expected):
