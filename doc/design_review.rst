@@ -14,7 +14,8 @@ to DR-53 were found while they were built. DR-54 to DR-65 were found at the
 block's ports by directed tests against the base specification, the AXI4
 specification and the register map, and while they were mended. DR-66 and
 DR-67 were found in the reduced configuration, and DR-68 to DR-71 in the
-review of their mend. The table keeps each fault, its severity, the fix now
+review of their mend. DR-72 and DR-73 were found later at the block's ports.
+The table keeps each fault, its severity, the fix now
 in the specification, and the test or run that covers it. A row whose
 covering test does not exist yet says so.
 
@@ -694,8 +695,8 @@ covering test does not exist yet says so.
        less ring than one 4 KB read has this deadlock.
      - high
      - Every configuration must have 32 read tags and a completion ring of
-       at least 1,088 DWs with at most 64 non-posted tags, so that a 4 KB
-       read alone finds room for its reservation (DR-69). ``lrc_top`` stops
+       at least 1,088 DWs with at most 48 non-posted tags, so that a 4 KB
+       read alone finds room for its reservation (DR-69, DR-72). ``lrc_top`` stops
        elaboration otherwise. ``LRC_FORMAL_CONFIG`` has 62 read tags and an
        8 KB ring.
      - ``reduced_read_thirteen_beats``, ``reduced_read_4kb``,
@@ -767,3 +768,39 @@ covering test does not exist yet says so.
        before.
      - ``test_pick_rule_mixed`` (``dv/unit/outbound``), whose monitor counts
        the lag
+   * - DR-72
+     - In the default configuration the host gives every B 3,000 cycles
+       after the last W beat, and after one earlier 4-byte write the device
+       sends back to back MWrs of 16 bytes, seven of 4,096 bytes, one of
+       4,048 bytes and one of 16 bytes, all 2,047 advertised posted data
+       credits. The last DWs of the 4,048-byte MWr are committed in the line
+       of the oldest unreleased DWs one lap on, and ``lrc_ring`` holds that
+       line write back until the lap is released. ``lrc_axi_in`` reads writes
+       ahead of their B, so the write reaches AXI with 7 DWs of the previous
+       lap and no assertion fires. The reduced configuration does the same in
+       random writes at MPS 512.
+     - high
+     - Neither receive ring is filled past one 64-byte line short of its
+       size, so a line write never waits. Posted data credits are the ring in
+       16-byte units less four, the commit stage checks room against the same
+       limit, and at most 48 non-posted tags keep expected completions within
+       it.
+     - ``fill_to_limit_one_lap_ahead`` and the read-ahead consumer of the
+       ring test (``dv/unit/common``); the ``lrc_ring`` proof, which checks
+       every committed DW; ``np_tags_past_margin`` of
+       ``test_config_rules_slang``. A top-level test of the failing case does
+       not exist yet.
+   * - DR-73
+     - Device Capabilities gave a Max_Payload_Size Supported of 4,096 bytes
+       in every configuration. ``LRC_FORMAL_CONFIG`` advertised 63 posted
+       data credits for its 1 KB posted ring, below the base specification's
+       minimum for that payload. At MPS 4,096 a device could never send a
+       4,096-byte MWr, and its posted traffic stopped for good.
+     - medium
+     - Max_Payload_Size Supported is the largest of 128 to 4,096 bytes that
+       the posted data credits cover, 512 bytes in ``LRC_FORMAL_CONFIG``.
+       ``lrc_top`` stops elaboration when the credits cover no 128-byte
+       payload.
+     - ``formal_config`` of ``test_config_rules_slang`` elaborates the rule. A
+       test of the value and of writes at that payload in the reduced
+       configuration does not exist yet.

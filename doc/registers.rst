@@ -107,6 +107,12 @@ Offset      Register                     Reset        Writable fields
 0x100       Vendor capability header     0x0001000B   none
 =========== ============================ ============ =========================================
 
+The reset values are those of the default configuration. Max_Payload_Size
+Supported (Device Capabilities bits [2:0]) is the largest payload that the
+posted data credits cover (see Flow control in the specification), so Device
+Capabilities reads 0x00008FE5 (4,096 bytes) there and 0x00008FE2 (512 bytes)
+in ``LRC_FORMAL_CONFIG``.
+
 Fields with an effect on the block:
 
 - Command Bus Master Enable goes to the settings, where ``lrc_rx_tl``

@@ -174,21 +174,25 @@ therefore carry the largest read by itself. That read is a 4 KB INCR burst,
 which ``lrc_axi_out`` cuts into 32 pieces of at most 32 DWs, one per
 128-byte block. Completions are advertised infinite (see Flow control), so
 the receive side must also hold every completion that the tags can draw.
-``lrc_pkg`` derives four rules from the struct, and ``lrc_top`` stops
+``lrc_pkg`` derives five rules from the struct, and ``lrc_top`` stops
 elaboration with ``$fatal`` when one is broken:
 
 - ``num_tags`` is a power of two, because the tag flags are indexed by the
   low bits of the wire tag.
 - There are at least 32 read tags (``num_tags`` less ``np_write_tags``).
-- The completion ring holds at least 1,088 DWs, and there are at most 64
+- The completion ring holds at least 1,088 DWs, and there are at most 48
   non-posted tags. ``lrc_tag_tracker`` reserves 32 DWs for every piece of a
   read when its first piece takes a tag, and only while the ring less 64 DWs
   has that room. A non-posted request reserves its one DW without the check,
-  so the 64 DWs cover them. A 4 KB read alone thus always finds room.
+  so the 64 DWs cover them and the last line of the ring, which is never
+  filled (see Flow control). A 4 KB read alone thus always finds room.
 - ``cpl_hdr_depth`` is at least twice the read tags plus the non-posted
   tags. A piece lies in one 128-byte block, so at the 64-byte read completion
   boundary it draws at most two completions, and a non-posted request draws
   one.
+- The posted data credits cover 128 bytes, the smallest Max_Payload_Size.
+  Every posted ring that ``lrc_ring`` accepts (256 bytes and up) meets this
+  rule.
 
 The default configuration holds 504 completions in 512 queue entries.
 ``LRC_FORMAL_CONFIG`` has 62 read tags, a ring of 2,048 DWs and 128 queue
@@ -381,7 +385,7 @@ supported.
      - Buffer
    * - Posted
      - 127
-     - 2047
+     - 2044
      - 32 KB posted ring, 128-entry header queue
    * - Non-posted
      - 127
@@ -395,9 +399,20 @@ supported.
 The table gives the default configuration. The credits follow from the
 configuration struct: header credits are the smaller of 127 and the header
 queue depth, and posted data credits the smaller of 2047 and the posted ring
-size in 16-byte units less one. One data credit is held back because the
-release compare cannot tell a full ring from an empty one. ``LRC_FORMAL_CONFIG``
-advertises 8 and 63 posted and 8 and 16 non-posted credits.
+size in 16-byte units less four. ``LRC_FORMAL_CONFIG`` advertises 8 and 60
+posted and 8 and 16 non-posted credits.
+
+Neither receive ring is filled past one 64-byte line short of its size, and
+data past that is refused as a receiver overflow. ``lrc_ring`` writes a line
+whole at every commit, so the line being written must never be the line of
+the oldest unreleased DW one lap on, and the spare line guarantees that.
+``lrc_axi_in`` reads posted data ahead of the release at B, so it relies on
+every committed DW being in the RAM. The spare line also lets the release
+compare of the data credits tell a full ring from an empty one.
+
+Max_Payload_Size Supported in Device Capabilities is the largest of 128 to
+4,096 bytes that the posted data credits cover. That is 4,096 bytes in the
+default configuration and 512 bytes in ``LRC_FORMAL_CONFIG``.
 
 Completion credits can be infinite because ``lrc_tag_tracker`` reserves every
 read's length in the completion ring before the read issues. A non-posted

@@ -339,13 +339,20 @@ Line writes:
 - DWs past the write position in a written line are zero. They are replaced
   when the line is written again with more data.
 
-Never passing the consumer. An append is taken only if its last DW stays within
-one ring of ``free_ptr``. Otherwise it is dropped and ``overflow`` is asserted.
-From then on, every append is dropped until the next commit or rollback, so the
-caller must roll back the TLP that lost data. Because lines are written whole, a
-line whose previous lap still holds DWs before ``free_ptr`` is not written when a
-commit ends inside it. The write waits in the assembly register until the
-consumer releases that lap, which happens long before the new data can be read.
+Never passing the consumer. An append is taken only if the ring then holds at
+most ``BYTES / 4 - 16`` DWs from ``free_ptr`` on, one line short of full.
+Otherwise it is dropped and ``overflow`` is asserted. From then on, every
+append is dropped until the next commit or rollback, so the caller must roll
+back the TLP that lost data.
+
+The spare line is needed because lines are written whole, also when a commit
+ends inside one. With a full ring allowed, the line of the write position
+could be the line of ``free_ptr`` one lap on, whose older DWs the consumer
+still holds. Writing it would destroy them, and holding the write back would
+leave committed DWs outside the RAM while a consumer that reads ahead of its
+release (``lrc_axi_in``) may read them. With the spare line the write position
+stays more than 15 DWs short of that line, so every line write is made at
+once and committed data is in the RAM from the cycle after the commit.
 
 Rollback into an earlier line. After a rollback, appends continue inside the
 line that holds ``committed_ptr``, whose committed DWs may already have left the
@@ -378,9 +385,9 @@ written with in that cycle.
 
 A register file returns the old row when the same row is written in the
 cycle of the read, so a read finds there only the lines the ring wrote two or
-more cycles before. A line committed in the cycle before the read, or a line
-whose write waited for the previous lap and is written in the cycle the
-consumer releases that lap, is not yet in it. Each bank therefore keeps its
+more cycles before. A line committed in the cycle of the read or the cycle
+before is not yet in it, and a commit rewrites the line that still holds
+older committed DWs. Each bank therefore keeps its
 last two writes, the pending one and the one being made, and registers the
 row it reads. In the data cycle the row read is compared with both, and the
 newer matching write is taken instead of the register file. A pair read thus returns the lines as
@@ -389,8 +396,9 @@ written at the end of its own cycle. Every compare is made from registers.
 Error injection with ``PAIRS`` corrupts the next line written, in the bank it
 is written to, as in ``lrc_ram``.
 
-Assertions check the pointer order (free, committed, write within one lap), the
-commit range and line, that a completed line never overwrites unreleased DWs,
+Assertions check the pointer order (free, committed, write within the ring
+less its spare line), the commit range and line, that neither a completed line
+nor a line written at a commit meets unreleased DWs of its previous lap,
 that the row and data of each bank are those of the line written there,
 that at most one ``lrc_ram`` bank returns data per cycle, and that a pair read
 returns its data 2 cycles later with events only while data is valid.
@@ -429,18 +437,19 @@ the LCRC), because both take each byte from bit 0 and complement the result.
        (16 x 64), two rows of 256-deep macros (512 x 512), the 2048-deep macro
        (2048 x 24) and the 128-deep macro (128 x 100)
    * - ``lrc_ring``, 1 KB and 32 KB, single lines and pairs
-     - 12,000 cycles of random appends, commits and rollbacks with a consumer that
-       reads, checks and releases, against a Python model, including drops at
-       ``free_ptr``, lines held back by the previous lap, commits into completed
-       lines and a flush. With pairs the consumer checks both lines, no read is
-       refused, and more than ten reads hit a row written in the same cycle
-       and more than five one written in the cycle before.
-       Drops and held-back lines are required only where the ring fills (not in
-       the 32 KB ring with pairs, whose consumer keeps up). Then single and
-       double error injection, with pairs also on an unused and a used second
-       line, and 60 short appends (some after a rollback) whose lines must read
-       back zero past the data. Last, a line whose write waited for the
-       previous lap is read in the cycle that releases the lap, and in a
-       second test in the cycle after. With pairs the read must return the
-       new data in both. Without pairs the read in the release cycle must be
-       refused and return the new data a cycle later
+     - 12,000 cycles of random appends, commits and rollbacks against a Python
+       model, with a consumer that reads and checks every committed DW up to
+       ``committed_ptr`` and releases at most a line at a time behind its
+       reads, like ``lrc_axi_in`` waiting for B. Required are drops at the
+       spare line, reads that end within a line of the fill limit while the
+       oldest DWs are held, commits into completed lines and a flush. With
+       pairs the consumer checks both lines, no read is refused, and more
+       than ten reads hit a row written in the same cycle and more than five
+       one written in the cycle before. Then single and double error
+       injection, with pairs also on an unused and a used second line, and
+       60 short appends (some after a rollback) whose lines must read back
+       zero past the data. Last, ``fill_to_limit_one_lap_ahead`` fills the
+       ring as far as it takes data with the oldest line released to 1, 4 or
+       15 DWs, and reads every committed line back, the newest last. Every
+       DW must read as written, and every append must be taken exactly when
+       it fits one line short of the ring

@@ -72,6 +72,16 @@ addresses with inclusive limits, and the completion timeout chosen by Device
 Control 2. Root Control CRS Software Visibility Enable goes out as
 ``crs_visible``. Every other field is zero, and ``lrc_regs`` fills them in.
 
+Device Capabilities
+-------------------
+
+Every read-only value is a constant of the unit. The only one that follows
+``CFG`` is Max_Payload_Size Supported (Device Capabilities bits [2:0]), taken
+from ``cfg_max_payload_code`` in ``lrc_pkg``. It is the largest of 128 to
+4,096 bytes that the posted data credits of the configuration cover, so a
+device that uses the largest payload we support always has the credits for
+it. The register map gives the value of each shipped configuration.
+
 INTx and the root port's interrupt
 ----------------------------------
 
@@ -107,4 +117,6 @@ capabilities through APB and ECAM and compares it with the cocotbext-pcie
 root port model, with the MSI capability of that package registered on it.
 Random writes with random byte enables go to the model and to the design, and
 the read-back values are compared. The same-cycle APB and ECAM cases, the
-settings, the link requests and the INTx wires have directed tests.
+settings, the link requests and the INTx wires have directed tests. The
+testbench is built with the default configuration only, so the Device
+Capabilities value of ``LRC_FORMAL_CONFIG`` is not checked here.

@@ -146,7 +146,8 @@ not wait for the ring.
   is appended in the same cycle.
 - A TLP that starts and ends in the beat and is not kept is never appended.
 - The commit pointer is the end of the last kept TLP of the beat.
-- An append that would pass the free pointer is refused. Every TLP with DWs
+- An append that would fill the ring past one line (16 DWs) short of its
+  size, counted from the free pointer, is refused. Every TLP with DWs
   in a refused append is dropped as ``ERR_RX_OVERFLOW``, including a TLP that
   continues into later beats. No commit ends in a refused append. Whether the
   carried TLP lost data in an earlier beat is known only in the commit stage,
@@ -154,7 +155,16 @@ not wait for the ring.
 
 So uncommitted data never passes a ring's read pointer and committed data is
 never overwritten. The queue entry of each TLP carries the ring position of
-its first payload DW.
+its first payload DW. The spare line is ``lrc_ring``'s own limit (see the
+common units), and the commit stage uses the same one.
+
+A device within its credits never meets the limit on the posted ring,
+because the posted data credits leave that line out. Expected completions
+never meet it on the completion ring either. lrc_tag_tracker reserves ring
+DWs for a read only while the reserved DWs stay within the ring less 64, a
+non-posted read adds one DW past that, and the configuration rules allow at
+most 48 non-posted tags. Reserved DWs return only once the free pointer
+passes their data, so the data in the ring stays within the ring less 16 DWs.
 
 Checks and actions
 ------------------
@@ -349,8 +359,8 @@ to go:
   queue, both ``CFG.p_hdr_depth`` deep.
 - A non-posted header takes an entry of the non-posted queue or of the UR/CA
   queue, both ``CFG.np_hdr_depth`` deep.
-- A posted data credit takes 16 bytes of the posted ring. One credit's worth
-  of the ring is never advertised (see below).
+- A posted data credit takes 16 bytes of the posted ring. The spare line of
+  the ring (four credits) is never advertised.
 - Non-posted data is never stored. Its 16 credits are carried in the UR/CA
   entry of the request, whose field holds all 16, so they hold in every
   configuration.
@@ -368,7 +378,7 @@ control.
      - returned when
    * - posted
      - ``min(127, p_hdr_depth)``
-     - ``min(2047, posted_ring_bytes / 16 - 1)``
+     - ``min(2047, posted_ring_bytes / 16 - 4)``
      - header: lrc_order pops the entry, or the TLP leaves no entry. Data:
        ``posted_ring_free_ptr`` passes the end of the write's payload, or the
        TLP leaves no ring data.
@@ -399,12 +409,12 @@ The two shipped configurations advertise these values.
      - NP data
    * - ``LRC_DEFAULT_CONFIG``
      - 127
-     - 2047
+     - 2044
      - 127
      - 16
    * - ``LRC_FORMAL_CONFIG``
      - 8
-     - 63
+     - 60
      - 8
      - 16
 
@@ -419,10 +429,8 @@ in that register. The header credit of a pop returns in the cycle of the pop.
 The free pointer has passed a write's end when their distance, taken at the
 ring's pointer width, is at most the ring size. That width holds twice the
 ring, so the compare would be ambiguous with exactly a full ring between
-them. We keep one data credit of the ring back, so the data of the writes
-that still hold data credits is always less than the ring. In the default
-configuration this changes nothing, because the 2047 cap is already below
-the 2048 credits of the 32 KB ring.
+them. The spare line is not advertised, so the data of the writes that still
+hold data credits is always less than the ring.
 
 Receiver overflow
 ~~~~~~~~~~~~~~~~~
@@ -622,7 +630,8 @@ exceeds them on purpose. The tests are:
   come back with their UR completions;
 - the four-cycle completion latency;
 - drain and ``link_reset`` in mid-traffic, then traffic again;
-- expected completions beyond the completion ring's space;
+- expected completions beyond the completion ring's space less its spare
+  line;
 - 80 one-DW writes with the posted ring held, of which exactly 64 leave
   before the data credit FIFO holds the posted head back;
 - a DMA write, Assert_INTx, a completion, an MSI and Deassert_INTx through

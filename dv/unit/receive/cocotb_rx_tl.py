@@ -690,25 +690,26 @@ async def test_data_return_full(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="us")
 async def test_completion_ring_full(dut):
-    """Expected completions past the completion ring's space are dropped, committed data stays."""
+    """Expected completions past the completion ring's space less its last line are dropped."""
     rng = random.Random(9)
     settings = Settings(max_payload=1)
-    tags = list(range(145))
+    tags = list(range(141))
     bench = RxBench(dut, settings, rng, expected_tags=tags)
     bench.hold["cpl"] = True
     await bench.start()
-    # 127 x 64 + 16 x 4 DWs fill the 8192-DW ring exactly, the last two fit in no space and
-    # end in the beat whose append the ring refuses
+    # 127 x 64 + 12 x 4 DWs fill the 8192-DW ring to one line short of full, the last two fit
+    # in no space and end in the beat whose append the ring refuses
     packets = [Packet(cpld(rng, tag, 64)) for tag in tags[:127]]
-    packets += [Packet(cpld(rng, tag, 4)) for tag in tags[127:143]]
-    packets += [Packet(cpld(rng, tag, 4), align=0) for tag in tags[143:]]
+    packets += [Packet(cpld(rng, tag, 4)) for tag in tags[127:139]]
+    packets += [Packet(cpld(rng, tag, 4), align=0) for tag in tags[139:]]
+    assert 127 * 64 + 12 * 4 == RING_DWS - 16
     await bench.send(pack(packets, rng))
     for _ in range(50):
         await RisingEdge(dut.clk)
     bench.hold["cpl"] = False
     await bench.wait_idle()
-    expect = expect_all(packets[:143], settings, bench.expected_tags)
-    expect.errors += [(ERR_RX_OVERFLOW, packet.tlp.header_wire()) for packet in packets[143:]]
+    expect = expect_all(packets[:139], settings, bench.expected_tags)
+    expect.errors += [(ERR_RX_OVERFLOW, packet.tlp.header_wire()) for packet in packets[139:]]
     bench.check(expect, credits=False)
 
 
@@ -787,12 +788,12 @@ async def test_payload_free_segment_at_refused_append(dut):
     bench.hold["write"] = True
     await bench.start()
 
-    # 126 x 64 + 124 = 8188 DWs fill the posted ring to 4 DWs short of full, which is also the
-    # last posted data credit
-    packets = [Packet(mwr(rng, 64)) for _ in range(126)]
+    # 125 x 64 + 52 + 124 = 8176 DWs fill the posted ring to one line short of full, which is
+    # also the last posted data credit
+    packets = [Packet(mwr(rng, 64)) for _ in range(125)] + [Packet(mwr(rng, 52))]
     last = Tlp(MWR32, length=124, address=0x1000_0000, last_be=0xF, payload=payload(rng, 124))
     packets.append(Packet(last, align=0))
-    assert 126 * 64 + 124 <= P_DATA * 4 < RING_DWS
+    assert 125 * 64 + 52 + 124 == P_DATA * 4 == RING_DWS - 16
 
     # framing at DW 0 puts the last payload DW at DW 15, so the next beat carries only the LCRC,
     # and the bad write after it starts at DW 1 with 11 payload DWs that cannot fit

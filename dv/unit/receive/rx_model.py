@@ -41,11 +41,12 @@ def advertised_credits(config):
     """Receive credits (P hdr, P data, NP hdr, NP data) that the buffers of a configuration hold.
 
     Every posted header takes a posted queue entry and every non-posted header an
-    NP or UR/CA queue entry. A data credit is 16 bytes of the posted ring, and one
-    of them is held back. NP data is never stored, so its 16 credits hold in every
-    configuration. The unscaled fields cap headers at 127 and data at 2047.
+    NP or UR/CA queue entry. A data credit is 16 bytes of the posted ring, and the
+    ring's last 64-byte line is held back. NP data is never stored, so its 16
+    credits hold in every configuration. The unscaled fields cap headers at 127
+    and data at 2047.
     """
-    return (min(127, config.p_hdr_depth), min(2047, config.posted_ring_bytes // 16 - 1),
+    return (min(127, config.p_hdr_depth), min(2047, config.posted_ring_bytes // 16 - 4),
             min(127, config.np_hdr_depth), 16)
 
 
