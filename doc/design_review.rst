@@ -112,7 +112,7 @@ covering test does not exist yet says so.
    * - DR-10
      - 128 posted header and 2048 data credits exceed the unscaled limits.
      - medium
-     - Advertise 127 and 2047, no scaled flow control.
+     - Advertise at most 127 and 2047, no scaled flow control.
      - link model check on every advertisement, in every top-level test
    * - DR-11
      - A device writes data, sends Assert_INTA, then a completion. The INTx

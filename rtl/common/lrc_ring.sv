@@ -436,7 +436,9 @@ module lrc_ring
       base_line
   ));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
-      partial_commit && commit_in_assembly |-> !lap_blocked(next_line));
+      partial_commit && commit_in_assembly |-> !lap_blocked(
+      next_line
+  ));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wr_valid |-> wr_count inside {[1 : DWS]});
   if (LINE_BITS < $bits(rd_req.line)) begin : g_line_check
