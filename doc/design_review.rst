@@ -15,8 +15,9 @@ block's ports by directed tests against the base specification, the AXI4
 specification and the register map, and while they were mended. DR-66 and
 DR-67 were found in the reduced configuration, and DR-68 to DR-71 in the
 review of their mend. DR-72 was found by a probe with reads to a dead
-device. The table keeps each fault, its severity, the fix now in the
-specification, and the test or run that covers it.
+device, and DR-73 and DR-74 at the block's ports. The table keeps each
+fault, its severity, the fix now in the specification, and the test or run
+that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -111,7 +112,7 @@ specification, and the test or run that covers it.
    * - DR-10
      - 128 posted header and 2048 data credits exceed the unscaled limits.
      - medium
-     - Advertise 127 and 2047, no scaled flow control.
+     - Advertise at most 127 and 2047, no scaled flow control.
      - link model check on every advertisement, in every top-level test
    * - DR-11
      - A device writes data, sends Assert_INTA, then a completion. The INTx
@@ -694,8 +695,8 @@ specification, and the test or run that covers it.
        less ring than one 4 KB read has this deadlock.
      - high
      - Every configuration must have 32 read tags and a completion ring of
-       at least 1,088 DWs with at most 64 non-posted tags, so that a 4 KB
-       read alone finds room for its reservation (DR-69). ``lrc_top`` stops
+       at least 1,088 DWs with at most 48 non-posted tags, so that a 4 KB
+       read alone finds room for its reservation (DR-69, DR-72). ``lrc_top`` stops
        elaboration otherwise. ``LRC_FORMAL_CONFIG`` has 62 read tags and an
        8 KB ring.
      - ``reduced_read_thirteen_beats``, ``reduced_read_4kb``,
@@ -785,3 +786,41 @@ specification, and the test or run that covers it.
        and ``test_incr_storm_crossing`` (``dv/unit/outbound``), and
        ``fixed_reads_dead_device`` and ``one_beat_piece_reads_dead_device``
        (``test_top_fixed.py``)
+   * - DR-73
+     - In the default configuration the host gives every B 3,000 cycles
+       after the last W beat, and after one earlier 4-byte write the device
+       sends back to back MWrs of 16 bytes, seven of 4,096 bytes, one of
+       4,048 bytes and one of 16 bytes, all 2,047 advertised posted data
+       credits. The last DWs of the 4,048-byte MWr are committed in the line
+       of the oldest unreleased DWs one lap on, and ``lrc_ring`` holds that
+       line write back until the lap is released. ``lrc_axi_in`` reads writes
+       ahead of their B, so the write reaches AXI with 7 DWs of the previous
+       lap and no assertion fires. The reduced configuration does the same in
+       random writes at MPS 512.
+     - high
+     - Neither receive ring is filled past one 64-byte line short of its
+       size, so a line write never waits. Posted data credits are the ring in
+       16-byte units less four, the commit stage checks room against the same
+       limit, and at most 48 non-posted tags keep expected completions within
+       it.
+     - ``fill_to_limit_one_lap_ahead`` and the read-ahead consumer of the
+       ring test (``dv/unit/common``); the ``lrc_ring`` proof, which checks
+       every committed DW; ``np_tags_past_margin`` of
+       ``test_config_rules_slang``; ``posted_ring_lap_default`` and
+       ``posted_ring_random_s91``, ``_s92`` and ``_s94``
+       (``test_top_posted_ring.py``)
+   * - DR-74
+     - Device Capabilities gave a Max_Payload_Size Supported of 4,096 bytes
+       in every configuration. ``LRC_FORMAL_CONFIG`` advertised 63 posted
+       data credits for its 1 KB posted ring, below the base specification's
+       minimum for that payload. At MPS 4,096 a device could never send a
+       4,096-byte MWr, and its posted traffic stopped for good.
+     - medium
+     - Max_Payload_Size Supported is the largest of 128 to 4,096 bytes that
+       the posted data credits cover, 512 bytes in ``LRC_FORMAL_CONFIG``.
+       ``lrc_top`` stops elaboration when the credits cover no 128-byte
+       payload.
+     - ``formal_config`` of ``test_config_rules_slang`` elaborates the rule,
+       and ``payload_supported_reduced`` and ``payload_supported_default``
+       (``test_top_posted_ring.py``) read the value and send writes of that
+       payload
