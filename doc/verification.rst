@@ -799,12 +799,13 @@ coverage notes describe.
        (``dv/top/test_config_rules.py``)
      - ``lrc_top`` elaborated through ``lrc_lint_formal`` with
        ``LRC_FORMAL_CONFIG``, then with one size rule broken at a time (30
-       read tags, a 4 KB completion ring, a 64-entry completion queue) and
-       with the old sizes of 8 tags, a 1 KB ring and 8 queue entries. slang
-       passes the first and stops on every other with exactly the message of
-       each broken rule, and Verilator stops on the old sizes with all three
+       read tags, a 4 KB completion ring, a 64-entry completion queue, 49
+       non-posted tags) and with the old sizes of 8 tags, a 1 KB ring and 8
+       queue entries. 48 non-posted tags pass. slang passes the passing cases
+       and stops on every other with exactly the message of each broken rule,
+       and Verilator stops on the old sizes with all three
      - none
-     - DR-66, DR-67, configuration
+     - DR-66, DR-67, DR-73, configuration
    * - ``reduced_cpl_queue_six_reads``
      - ``LRC_FORMAL_CONFIG``. A 64-byte device write whose B the host gives
        1,500 cycles after its AW, and 20 cycles later six 128-byte reads
@@ -1786,11 +1787,11 @@ No other line is a known corruption of host data or a hang of an AXI channel.
    * - KI-65
      - The ``data_pairs`` proof of the completion ring is bounded to five
        steps and does not reach a line written in the cycle it becomes
-       readable (DR-51). The 32 KB ring unit run never fills the ring, so
-       dropped appends and lap waits are checked only at 1 KB.
+       readable (DR-51), and it never reaches a full ring.
      - verification limit
-     - The proof harness simulation of 100,000 cycles covers the case, and so
-       does the 1 KB unit run.
+     - The proof harness simulation of 100,000 cycles covers the case, and
+       the ring unit runs fill every ring size to its limit. The pointer
+       proofs hold the spare line at any fill.
    * - KI-66
      - A completion ring read that uses both lines raises one corrected or
        uncorrectable event for the pair, not one per line, so the corrected
