@@ -1,4 +1,4 @@
-// Write tickets held until their W data is in, with deadlines paused while the host holds W back.
+// Write tickets held until their data has left as TLPs, with deadlines paused while the host or the emitter holds W back.
 module lrc_axi_out_ticket
   import lrc_pkg::*;
   import lrc_outbound_pkg::*;
@@ -14,7 +14,10 @@ module lrc_axi_out_ticket
     input  logic    [ 8:0] in_beats,
     // W channel
     input  logic           host_idle,       // WVALID low
-    input  logic           w_done,          // last W beat of the oldest open write taken
+    input  logic           w_done,          // last W beat of the oldest write still taking W
+    // posted TLPs
+    input  logic           emit_pause,      // TLPs of earlier beats formed or sent, no W taken
+    input  logic           data_done,       // last TLP or marker of the oldest open write
     // tickets toward lrc_tag_tracker
     output logic           ticket_valid,
     input  logic           ticket_ready,
@@ -41,20 +44,24 @@ module lrc_axi_out_ticket
   logic [31:0] limit[DEPTH];  // elapsed cycles at the handover
   logic [DEPTH-1:0] valid;
   logic [DEPTH-1:0] fresh;  // limit is written in the next cycle
-  logic [DEPTH-1:0] open;  // W beats still to take
+  logic [DEPTH-1:0] w_open;  // W beats still to take
+  logic [DEPTH-1:0] open;  // TLPs still to send
   logic [DEPTH-1:0] expired;
 
   index_t head;
   index_t tail;
   logic [INDEX_BITS:0] count;
   logic [INDEX_BITS:0] count_next;
-  logic [INDEX_BITS:0] released_open;  // tickets gone ahead of their last W beat
+  logic [INDEX_BITS:0] released_w_open;  // tickets gone ahead of their last W beat
+  logic [INDEX_BITS:0] released_w_open_next;
+  logic [INDEX_BITS:0] released_open;  // tickets gone ahead of their last TLP
   logic [INDEX_BITS:0] released_open_next;
   logic [31:0] offset;
   logic in_take;
   logic release_take;
+  logic w_done_queued;
   logic done_queued;
-  logic head_open_leaves;
+  index_t first_w_open;
   index_t first_open;
 
   assign in_take      = in_valid && in_ready;
@@ -65,10 +72,14 @@ module lrc_axi_out_ticket
   assign ticket_beats = beats[head];
   assign held         = count != '0;
 
-  // the oldest entry still waiting for W
+  // the oldest entries still waiting for W and for their TLPs
   always_comb begin
-    first_open = head;
+    first_w_open = head;
+    first_open   = head;
     for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (w_open[index_t'(head+index_t'(i))]) begin
+        first_w_open = index_t'(head + index_t'(i));
+      end
       if (open[index_t'(head+index_t'(i))]) begin
         first_open = index_t'(head + index_t'(i));
       end
@@ -76,38 +87,47 @@ module lrc_axi_out_ticket
   end
 
   // COUNTS
-  // A W end belongs to a released ticket first, because those are older than
-  // every entry here. A head that leaves open in the cycle of its own W end
-  // is counted as done.
-  assign done_queued      = w_done && released_open == '0;
-  assign head_open_leaves = release_take && open[head];
+  // A W end or a data end belongs to a released ticket first, because those
+  // are older than every entry here. A head that leaves in the cycle of its
+  // own end is counted as done.
+  assign w_done_queued = w_done && released_w_open == '0;
+  assign done_queued   = data_done && released_open == '0;
 
   always_comb begin
     count_next = count + (INDEX_BITS + 1)'(in_take) - (INDEX_BITS + 1)'(release_take);
+    released_w_open_next = released_w_open;
+    if (w_done && released_w_open != '0) begin
+      released_w_open_next = released_w_open - 1'b1;
+    end
+    if (release_take && w_open[head] && !w_done_queued) begin
+      released_w_open_next = released_w_open_next + 1'b1;
+    end
     released_open_next = released_open;
-    if (w_done && released_open != '0) begin
+    if (data_done && released_open != '0) begin
       released_open_next = released_open - 1'b1;
     end
-    if (head_open_leaves && !done_queued) begin
+    if (release_take && open[head] && !done_queued) begin
       released_open_next = released_open_next + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head          <= '0;
-      tail          <= '0;
-      count         <= '0;
-      released_open <= '0;
-      in_ready      <= 1'b0;
-      offset        <= '0;
+      head            <= '0;
+      tail            <= '0;
+      count           <= '0;
+      released_w_open <= '0;
+      released_open   <= '0;
+      in_ready        <= 1'b0;
+      offset          <= '0;
     end else begin
-      head          <= head + index_t'(release_take);
-      tail          <= tail + index_t'(in_take);
-      count         <= count_next;
-      released_open <= released_open_next;
-      in_ready      <= count_next < (INDEX_BITS + 1)'(DEPTH);
-      offset        <= timeout_cycles + 32'(DEADLINE_SLACK - LEAD);
+      head            <= head + index_t'(release_take);
+      tail            <= tail + index_t'(in_take);
+      count           <= count_next;
+      released_w_open <= released_w_open_next;
+      released_open   <= released_open_next;
+      in_ready        <= count_next < (INDEX_BITS + 1)'(DEPTH);
+      offset          <= timeout_cycles + 32'(DEADLINE_SLACK - LEAD);
     end
   end
 
@@ -120,6 +140,7 @@ module lrc_axi_out_ticket
     if (!rst_n) begin
       valid   <= '0;
       fresh   <= '0;
+      w_open  <= '0;
       open    <= '0;
       expired <= '0;
     end else begin
@@ -127,17 +148,22 @@ module lrc_axi_out_ticket
         expired[e] <= valid[e] && !fresh[e] && open[e] && (expired[e] || elapsed[e] >= limit[e]);
         fresh[e]   <= 1'b0;
       end
+      if (w_done_queued) begin
+        w_open[first_w_open] <= 1'b0;
+      end
       if (done_queued) begin
         open[first_open] <= 1'b0;
       end
       if (release_take) begin
         valid[head]   <= 1'b0;
+        w_open[head]  <= 1'b0;
         open[head]    <= 1'b0;
         expired[head] <= 1'b0;
       end
       if (in_take) begin
         valid[tail]   <= 1'b1;
         fresh[tail]   <= 1'b1;
+        w_open[tail]  <= 1'b1;
         open[tail]    <= 1'b1;
         expired[tail] <= 1'b0;
       end
@@ -145,20 +171,26 @@ module lrc_axi_out_ticket
   end
 
   logic [DEPTH-1:0] pause;
-  logic [     10:0] early [DEPTH];
+  logic [     10:0] early        [DEPTH];
   logic             host_idle_q;
+  logic             emit_pause_q;
 
-  // WVALID comes straight from the port, so a paused cycle is counted a cycle
-  // later. The count is the same, and the AW cycle itself counts when WVALID
-  // is low in it.
+  // WVALID and P ready come straight from the ports, so a paused cycle is
+  // counted a cycle later. The count is the same, and the AW cycle itself
+  // counts when WVALID is low in it.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) host_idle_q <= 1'b0;
-    else host_idle_q <= host_idle;
+    if (!rst_n) begin
+      host_idle_q  <= 1'b0;
+      emit_pause_q <= 1'b0;
+    end else begin
+      host_idle_q  <= host_idle;
+      emit_pause_q <= emit_pause;
+    end
   end
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      pause[e] = open[e] && host_idle_q;
+      pause[e] = (w_open[e] && host_idle_q) || (open[e] && emit_pause_q);
       early[e] = (11'(beats[e]) > 11'(DEADLINE_SLACK / 2)) ? {1'b0, beats[e], 1'b0}
                                                             : 11'(DEADLINE_SLACK);
     end
@@ -192,9 +224,16 @@ module lrc_axi_out_ticket
       .seen (reset_seen)
   );
 
-  // every W end belongs to a write whose AW was taken
+  // every W end and data end belongs to a write whose AW was taken
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      w_done |-> released_open != '0 || open[first_open]);
+      w_done |-> released_w_open != '0 || w_open[first_w_open]);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      data_done |-> released_open != '0 || open[first_open]);
+
+  // a write sends its last TLP only after its last W beat
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      data_done && released_open == '0 |-> !w_open[first_open]);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count <= (INDEX_BITS + 1)'(DEPTH));
 

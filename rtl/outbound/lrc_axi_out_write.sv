@@ -91,12 +91,16 @@ module lrc_axi_out_write
   // ===========================================================================
   // WRITE TICKETS
   // ===========================================================================
-  // A ticket waits here until the write's last W beat is taken, and its time
-  // stamp moves on in every cycle in which the host offers no W beat, so a
-  // host that is late with W data never runs out a deadline. The beat count
-  // also holds the W beats still owed to earlier AWs, because the drain takes
-  // those first. AW waits while OWED_LIMIT or more beats are owed, so that a
-  // healthy queue does not reach its shortened deadline at small timeouts.
+  // A ticket waits here until the last TLP of its write has left. Its time
+  // stamp moves on in every cycle in which the host offers no W beat before
+  // the last one, and in every cycle in which the emitter works on the TLPs of
+  // earlier beats while no W beat is taken, so neither a late host nor a
+  // write of many small TLPs runs out a deadline. A TLP that is the last of
+  // its W beat and waits for the P queue is charged, so a write whose data
+  // cannot leave still expires. The beat count also holds the W beats still
+  // owed to earlier AWs, because the drain takes those first. AW waits while
+  // OWED_LIMIT or more beats are owed, so that a healthy queue does not reach
+  // its shortened deadline at small timeouts.
   logic [ 8:0] ticket_in_beats;
   logic        ticket_held;
   logic [ 9:0] owed;  // W beats of accepted AWs not yet taken
@@ -104,6 +108,8 @@ module lrc_axi_out_write
   logic        w_take;
   logic        w_last;
   logic [31:0] timeout_cycles;
+  logic        emit_busy;  // TLPs formed or sent, not the last of a beat held at P
+  logic        done_push;
 
   assign ticket_in_beats = {1'b0, s_axi_req.aw.len} + 9'(owed) + 9'd1;
   assign timeout_cycles  = (settings.cpl_timeout_cycles == '0) ? DEFAULT_TIMEOUT
@@ -120,6 +126,8 @@ module lrc_axi_out_write
       .in_beats      (ticket_in_beats),
       .host_idle     (!s_axi_req.w_valid),
       .w_done        (w_take && w_last),
+      .emit_pause    (emit_busy && !w_take),
+      .data_done     (done_push),
       .ticket_valid  (ticket_valid),
       .ticket_ready  (ticket_ready),
       .ticket_id     (ticket_id),
@@ -397,8 +405,9 @@ module lrc_axi_out_write
   logic [CHUNK_DW-1:0]               load_start_ok;
   logic [CHUNK_DW-1:0]               load_end_ok;
   logic [CHUNK_DW-1:0][POS_BITS-1:0] load_run_end;
-  logic [CHUNK_DW-1:0]               scan_stop     [POS_BITS+1];  // a DW above i breaks the run
-  logic [CHUNK_DW-1:0][POS_BITS-1:0] scan_end      [POS_BITS+1];  // last DW of the run then
+  logic [CHUNK_DW-1:0]               load_line_more;
+  logic [CHUNK_DW-1:0]               scan_stop      [POS_BITS+1];  // a DW above i breaks the run
+  logic [CHUNK_DW-1:0][POS_BITS-1:0] scan_end       [POS_BITS+1];  // last DW of the run then
 
   always_comb begin
     for (int i = 0; i < CHUNK_DW; i++) begin
@@ -410,6 +419,8 @@ module lrc_axi_out_write
                          load_be[i] == 4'h8;
       load_end_ok[i]   = load_be[i] == 4'hF || load_be[i] == 4'h7 || load_be[i] == 4'h3 ||
                          load_be[i] == 4'h1;
+      load_line_more[i] = (load_nonzero[DW_PER_BEAT*(i/DW_PER_BEAT)+:DW_PER_BEAT] >>
+                           (i % DW_PER_BEAT + 1)) != '0;
     end
 
     // nearest DW above i that is not full, by doubling
@@ -452,6 +463,7 @@ module lrc_axi_out_write
   logic        [CHUNK_DW-1:0][         3:0] emit_be;
   logic        [CHUNK_DW-1:0]               emit_remaining;  // DWs not yet in a run
   logic        [CHUNK_DW-1:0][POS_BITS-1:0] emit_run_end;
+  logic        [CHUNK_DW-1:0]               emit_line_more;
   logic        [         5:0]               emit_line;
   logic        [        51:0]               emit_page;
   logic                                     emit_above_4g;
@@ -461,7 +473,6 @@ module lrc_axi_out_write
   logic        [         1:0]               emit_resp;
   logic                                     emit_release;
   logic                                     done_room;
-  logic                                     done_push;
   write_done_t                              done_in;
   logic                                     discard;
   logic                                     chunk_done;
@@ -500,6 +511,7 @@ module lrc_axi_out_write
   logic  [         3:0] run_first_be;
   logic  [         3:0] run_last_be;
   logic  [         9:0] run_dw_address;
+  logic                 run_last;  // the last TLP of its W beat
   logic                 run_eop;
   logic                 run_done;
   logic                 p_take;
@@ -604,6 +616,12 @@ module lrc_axi_out_write
     end
   end
 
+  // Every W beat is charged the wait of its last TLP at the P queue, and the
+  // waits of the other TLPs of the beat are pauses. A slow link is not told
+  // apart from withheld credits at this port, so the split is by TLP.
+  assign emit_busy = emit_valid && !emit_marker && !discard && (found || run_valid) &&
+                     !(p_valid && !p_ready && run_last);
+
   // The beat is selected ahead into run_data, so p_tlp leaves from flops
   assign data_base = find ? start_dw : run_base + POS_BITS'(DW_PER_BEAT);
 
@@ -636,21 +654,23 @@ module lrc_axi_out_write
       run_tail       <= 4'(end_dw - start_dw);
       run_first_be   <= emit_be[start_dw];
       run_last_be    <= (end_dw == start_dw) ? 4'h0 : emit_be[end_dw];
+      run_last       <= !emit_line_more[end_dw];
       run_dw_address <= {emit_line, 4'd0} + 10'(start_dw);
     end
   end
 
   always_ff @(posedge clk) begin
     if (emit_loaded) begin
-      emit_line     <= fill_line;
-      emit_page     <= fill_page;
-      emit_above_4g <= fill_above_4g;
-      emit_last     <= fill_last;
-      emit_marker   <= fill_marker;
-      emit_parked   <= fill_parked;
-      emit_resp     <= fill_resp;
-      emit_be       <= load_be;
-      emit_run_end  <= load_run_end;
+      emit_line      <= fill_line;
+      emit_page      <= fill_page;
+      emit_above_4g  <= fill_above_4g;
+      emit_last      <= fill_last;
+      emit_marker    <= fill_marker;
+      emit_parked    <= fill_parked;
+      emit_resp      <= fill_resp;
+      emit_be        <= load_be;
+      emit_run_end   <= load_run_end;
+      emit_line_more <= load_line_more;
       for (int i = 0; i < CHUNK_DW; i++) begin
         emit_dw[i] <= fill_beat[i/DW_PER_BEAT].data[4*(i%DW_PER_BEAT)+:4];
       end

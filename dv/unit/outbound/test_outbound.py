@@ -17,7 +17,7 @@ FILES = ["lrc_pkg.sv", "common/lrc_reset_seen.sv", "common/lrc_fifo.sv", "common
     "cocotb_outbound_answer", "cocotb_outbound_read_write", "cocotb_outbound_tags", "cocotb_outbound_narrow",
     "cocotb_outbound_storm", "cocotb_outbound_load", "cocotb_outbound_expiry",
     "cocotb_outbound_bypass", "cocotb_outbound_write", "cocotb_outbound_wrap", "cocotb_outbound_crs",
-    "cocotb_outbound_ceiling", "cocotb_outbound_partial",
+    "cocotb_outbound_ceiling", "cocotb_outbound_partial", "cocotb_outbound_sparse",
     pytest.param("cocotb_outbound_known", marks=pytest.mark.xfail(
         reason="a released copy of a piece for a freed and reused tag of the same shape is taken as its data",
         strict=False)),
