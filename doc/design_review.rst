@@ -14,7 +14,8 @@ to DR-53 were found while they were built. DR-54 to DR-65 were found at the
 block's ports by directed tests against the base specification, the AXI4
 specification and the register map, and while they were mended. DR-66 and
 DR-67 were found in the reduced configuration, and DR-68 to DR-71 in the
-review of their mend. The table keeps each fault, its severity, the fix now
+review of their mend. DR-72 was found at the block's ports with sparse write
+strobes. The table keeps each fault, its severity, the fix now
 in the specification, and the test or run that covers it. A row whose
 covering test does not exist yet says so.
 
@@ -767,3 +768,23 @@ covering test does not exist yet says so.
        before.
      - ``test_pick_rule_mixed`` (``dv/unit/outbound``), whose monitor counts
        the lag
+   * - DR-72
+     - At a 1,024-cycle timeout, a 4 KB write of 64-byte beats with WSTRB
+       0x5555555555555555 leaves as 1,024 one-DW MWrs at one TLP per cycle,
+       and its deadline passed about 920 cycles after its AW, which
+       triggered containment on a healthy link. A write of 256 16-byte beats
+       failed the same way with those strobes, and with full strobes when 63
+       beats were owed ahead of it, because the emitter takes two cycles per
+       narrow beat. The deadline counted W beats as if the block took one
+       per cycle.
+     - high
+     - A write is charged one TLP per W beat. Cycles in which no W beat is
+       taken while the emitter picks or sends TLPs pause the deadline until
+       the write's last TLP has left, except while the P queue refuses the
+       last TLP of a beat, so a write whose data cannot leave still expires.
+     - ``test_alternate_bytes_full_beats``,
+       ``test_alternate_bytes_narrow_beats``,
+       ``test_narrow_behind_owed_beats``,
+       ``test_random_strobes_slow_posted_queue``,
+       ``test_alternate_bytes_trickled_credits_expire``
+       (``dv/unit/outbound``). No top-level test exists yet.

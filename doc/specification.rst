@@ -499,10 +499,18 @@ earlier writes, so its deadline counts 319 beats (see the AW deadline below).
 It expires early by the 24 cycles of the answer pipeline, the 16 cycles of the
 containment trigger and two cycles per counted beat for the drain of the W
 data, less the 64 cycles allowed past the timeout, which is 614 cycles before
-the timeout ends. With W data at one beat per cycle its last beat is taken
-about 319 cycles after its AW, so a timeout of 3 x 319 - 24 = 933 cycles plus
-the write pipeline is the least at which a write whose data flows never
-reaches its deadline. The floor rounds this up to 1,024 cycles.
+the timeout ends. A beat can form from one TLP (a 16-byte beat, or a full
+64-byte beat inside a larger MWr) up to 16 one-DW MWrs, and the block sends
+one TLP beat per cycle. The deadline is charged one cycle per W beat taken
+and the cycles that the last TLP of each beat waits for the P queue, and the
+other cycles spent on TLPs are pauses. With W data offered in every cycle and
+a P queue that keeps up, the charge is therefore about one cycle per counted
+beat whatever the strobes, and the last beat is taken about 319 charged
+cycles after the AW. The TLPs still to send after the last W handshake (at
+most two chunks) are paused in the same way. A timeout of
+3 x 319 - 24 = 933 cycles plus the write pipeline is then the least at which
+a write whose data flows never reaches its deadline, and the floor rounds
+this up to 1,024 cycles.
 
 The timeout and a late completion for the same tag are serialized in one tag
 pipeline, so exactly one response leaves. A request still queued in
@@ -535,20 +543,36 @@ timeout, less 2 x N - 24 cycles when N is above 12.
 AXI sets no limit between an AW and its W data, so the deadline is paused
 while the host holds the data back. Every cycle from the AW handshake up to
 the write's last W handshake, that one excluded, in which WVALID is low moves
-the deadline one cycle later. A cycle in which the host offers a beat and the block does
-not take it is not a pause. If the block still holds the write's data three
-cycles before its deadline, the deadline is fixed at that point, and WVALID
-low in the last three cycles no longer counts.
+the deadline one cycle later.
 
-A write whose data cannot be taken, because the device withholds posted
-credits and the P queue is full, expires at its deadline. The head of the P
-queue in ``lrc_tx_tl`` has a progress timer with the same period. Expiry of
-either triggers containment, and the drain then takes the blocked W data and
-answers the write. Its B leaves within the timeout plus 64 cycles plus its
-paused cycles, counted from the AW handshake, while BREADY is high. A write
-whose host never offers its W data never expires and is never answered,
-because AXI forbids a B before the last W beat. The drain then waits for that
-data before it can end.
+A write is charged one TLP per W beat, whatever its strobes. Every cycle
+from the AW handshake until the emitter has finished the write (handed its
+last TLP to ``lrc_tx_tl``, or passed a write that forms none) moves the
+deadline one cycle later when no W beat is taken in it and the emitter picks
+a TLP or has one on its P port. The exception is a cycle in which the P
+queue refuses a TLP that is the last one formed from its W beat, which is
+charged. A cycle in which the block refuses an offered beat while its emitter
+is idle is charged too. If the block still holds the write's data or TLPs
+three cycles before its deadline, the deadline is fixed at that point, and no
+later cycle counts as a pause.
+
+We pause the waits of the other TLPs of a beat even while the P queue is
+full, because the emitter cannot tell a slow link from withheld credits. In
+``LRC_FORMAL_CONFIG`` the 16-entry replay index keeps the P queue full at
+about one TLP per eight cycles, and writes of 25 to 30 beats with random
+strobes form several hundred TLPs.
+
+A write whose data cannot leave, because the device withholds posted credits,
+is charged the waits of the last TLP of each beat and expires at its
+deadline. If the credits stop while another TLP of a beat waits, the deadline
+stays paused. The head of the P queue in ``lrc_tx_tl`` has a progress timer
+with the same period, which then expires instead. Expiry of either triggers
+containment, and the drain then takes the blocked W data and answers the
+write. Its B leaves within the timeout plus 64 cycles plus its paused cycles,
+counted from the AW handshake, while BREADY is high. A write whose host never
+offers its W data never expires and is never answered, because AXI forbids a
+B before the last W beat. The drain then waits for that data before it can
+end.
 
 Errors
 ------

@@ -14,8 +14,8 @@ Source files are listed in ``rtl/outbound/outbound.f``:
 - ``lrc_axi_out_read.sv``: AR pacing, read command, piece register, issue.
 - ``lrc_axi_out_piece.sv``: the parameters of one read piece.
 - ``lrc_axi_out_write.sv``: AW decode, W chunks and posted runs.
-- ``lrc_axi_out_ticket.sv``: write tickets held until their W data is in, and
-  their paused deadlines.
+- ``lrc_axi_out_ticket.sv``: write tickets held until their TLPs have left,
+  and their paused deadlines.
 - ``lrc_axi_out_decode.sv``: request register, window match, burst rules,
   translation and ECAM route, shared by AR and AW, and the burst shape of an AR.
 - ``lrc_axi_out_park.sv``: the park of I/O and configuration writes.
@@ -78,8 +78,8 @@ Ports
      - one ``read_ticket_t`` per AR, in AR order
    * - ``write_ticket_valid``, ``write_ticket_ready``, ``write_ticket_id``, ``write_ticket_time``, ``write_ticket_beats``
      - out/in
-     - one ticket per AW, in AW order, once its last W beat is taken or its
-       deadline is three cycles away. It carries the cycle of the AW handshake
+     - one ticket per AW, in AW order, in the cycle after its done event is
+       queued or once its deadline is three cycles away. It carries the cycle of the AW handshake
        plus the cycles paused so far, and the W beats the drain may have to
        take up to its own last beat
    * - ``write_done_valid``, ``write_done_ready``, ``write_done``
@@ -313,14 +313,28 @@ The host may offer W data as late as it likes, so a write's deadline must not
 run while the host holds its data back. The entry keeps the write's deadline
 and its time stamp, which starts as the handshake cycle. For every cycle in
 which the write still has W beats to take and WVALID is low, the stamp and
-the deadline both move one cycle later. WVALID is registered first, because
-it comes straight from the port, so the move comes a cycle late and the AW
-cycle itself counts. A cycle in which the host offers a
-beat that the unit refuses is counted, so a write held by withheld posted
-credits or a full park still expires. The ticket leaves for lrc_tag_tracker
-when the last W beat is taken, and from then on the deadline runs in plain
-cycles there. The stamp carries the pauses, so the tracker's deadline is the
-same one.
+the deadline both move one cycle later.
+
+The emitter sends one MWr per run at one TLP beat per cycle, so a 64-byte
+beat with sparse strobes takes up to 16 cycles and a 16-byte beat at least
+two. Each entry therefore has two flags. ``w_open`` is cleared by the write's
+last W beat and gates the WVALID pause. ``open`` is cleared by the write's
+done event and gates the emitter pause, which is raised in every cycle in
+which no W beat is taken and the emitter picks a run or has one on ``p_tlp``
+(``emit_busy``). A run that is the last of its W beat and is refused by
+``p_ready`` drops ``emit_busy``, so every beat is charged one TLP's wait and a
+write held by withheld posted credits still expires. The waits of the other
+runs are paused even when ``p_ready`` is low, because the unit cannot tell a
+slow link from withheld credits. Both inputs are registered first, because
+WVALID and ``p_ready`` come straight from the ports, so the move comes a cycle
+late and the AW cycle itself counts. A cycle in which the host offers a beat
+that the unit refuses while the emitter is idle is counted, so a write held
+by a full park still expires.
+
+The ticket leaves for lrc_tag_tracker in the cycle after its done event is
+queued, and from then on the deadline runs in plain cycles there. The stamp
+carries the pauses, so the tracker's deadline is the same one. The done event
+waits on the port for its ticket, which adds one cycle to every B.
 
 A write whose data the unit still holds when its deadline is three cycles
 away is sent then, together with every ticket ahead of it, because its done
@@ -331,16 +345,16 @@ those last three cycles is not counted. The local deadline is worked out with
 the budget of lrc_tag_write, from the timeout in ``settings``, so the two
 agree.
 
-An AW enters the active command as soon as the command is free, before its
-ticket has left. Its done event can therefore reach lrc_tag_tracker before
-its ticket when every write slot there is taken. lrc_tag_write takes a done
-event only while a ticket waits for it, so the event waits on the port.
+lrc_tag_write takes a done event only while a ticket waits for it. The done
+queue feeds the ticket release, and the tickets of writes queued there are
+never held back, so the two cannot wait for each other.
 
 AW is held while 64 or more beats are owed, so a ticket counts at most 319
 beats. Each counted beat moves the deadline two cycles earlier while the
-write still needs a cycle to take it, so a healthy queue of writes with W at
-one beat per cycle stays clear of its deadlines only when the timeout is about
-3 x 319 - 16 = 941 cycles or more, plus the time W is held off. The hold costs
+write is charged about one cycle to take it (the other cycles its TLPs take
+are paused), so a healthy queue of writes stays clear of its deadlines only
+when the timeout is about 3 x 319 - 24 = 933 cycles or more, plus the write
+pipeline and the time W is held off. The hold costs
 no throughput, because the next AW is decoded long before 63 beats are taken. W beats of a memory write are collected in a fill buffer of four
 beats and handed to the emitter, so one chunk is collected while the previous
 one is sent.
@@ -358,7 +372,10 @@ one is sent.
   are never written.
 
 The emitter has two stages. When a chunk moves from the fill buffer, the end
-of the run that would start at each DW is stored in a table beside the data.
+of the run that would start at each DW is stored in a table beside the data,
+and so is a flag per DW that a later DW of the same beat has strobes. The
+flag at the run end marks the last run of a beat (``run_last``) for the
+deadline pause.
 The search stage picks the lowest DW not yet sent, reads its run end from the
 table and loads the run into the send stage, which puts out one beat per
 cycle. The send stage selects the 16 DWs of a beat when it loads the run and
