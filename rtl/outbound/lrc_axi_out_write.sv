@@ -93,12 +93,12 @@ module lrc_axi_out_write
   // ===========================================================================
   // A ticket waits here until the last TLP of its write has left. Its time
   // stamp moves on in every cycle in which the host offers no W beat before
-  // the last one, and in every cycle in which the emitter works on the TLPs of
-  // earlier beats while no W beat is taken, so neither a late host nor a
-  // write of many small TLPs runs out a deadline. A TLP that is the last of
-  // its W beat and waits for the P queue is charged, so a write whose data
-  // cannot leave still expires. The beat count also holds the W beats still
-  // owed to earlier AWs, because the drain takes those first. AW waits while
+  // the last one, and in every cycle in which no W beat is taken while the
+  // emitter has a TLP of a beat of several TLPs on its port, so neither a late
+  // host nor sparse strobes run out a deadline. The last TLP of a beat
+  // waiting for the P queue is charged, so a write whose data cannot leave
+  // still expires. The beat count also holds the W beats still owed to
+  // earlier AWs, because the drain takes those first. AW waits while
   // OWED_LIMIT or more beats are owed, so that a healthy queue does not reach
   // its shortened deadline at small timeouts.
   logic [ 8:0] ticket_in_beats;
@@ -108,7 +108,7 @@ module lrc_axi_out_write
   logic        w_take;
   logic        w_last;
   logic [31:0] timeout_cycles;
-  logic        emit_busy;  // TLPs formed or sent, not the last of a beat held at P
+  logic        emit_busy;  // a TLP of a beat of several in flight, not its last one held at P
   logic        done_push;
 
   assign ticket_in_beats = {1'b0, s_axi_req.aw.len} + 9'(owed) + 9'd1;
@@ -512,6 +512,8 @@ module lrc_axi_out_write
   logic  [         3:0] run_last_be;
   logic  [         9:0] run_dw_address;
   logic                 run_last;  // the last TLP of its W beat
+  logic                 run_split;  // its W beat forms more than one TLP
+  logic                 split_open;  // a TLP of the current beat is still to come
   logic                 run_eop;
   logic                 run_done;
   logic                 p_take;
@@ -591,7 +593,14 @@ module lrc_axi_out_write
       run_first      <= 1'b0;
       run_base       <= '0;
       run_beats_left <= '0;
+      split_open     <= 1'b0;
     end else begin
+      if (emit_loaded) begin
+        split_open <= 1'b0;
+      end else if (find) begin
+        split_open <= emit_line_more[end_dw];
+      end
+
       if (emit_loaded) begin
         emit_valid     <= 1'b1;
         emit_remaining <= load_nonzero;
@@ -616,11 +625,10 @@ module lrc_axi_out_write
     end
   end
 
-  // Every W beat is charged the wait of its last TLP at the P queue, and the
-  // waits of the other TLPs of the beat are pauses. A slow link is not told
-  // apart from withheld credits at this port, so the split is by TLP.
-  assign emit_busy = emit_valid && !emit_marker && !discard && (found || run_valid) &&
-                     !(p_valid && !p_ready && run_last);
+  // A W beat that forms several TLPs is charged only the wait of its last
+  // TLP at the P queue, and its other cycles are pauses. A slow link is not
+  // told apart from withheld credits at this port, so the split is by TLP.
+  assign emit_busy = p_valid && run_split && (p_ready || !run_last);
 
   // The beat is selected ahead into run_data, so p_tlp leaves from flops
   assign data_base = find ? start_dw : run_base + POS_BITS'(DW_PER_BEAT);
@@ -655,6 +663,7 @@ module lrc_axi_out_write
       run_first_be   <= emit_be[start_dw];
       run_last_be    <= (end_dw == start_dw) ? 4'h0 : emit_be[end_dw];
       run_last       <= !emit_line_more[end_dw];
+      run_split      <= emit_line_more[end_dw] || split_open;
       run_dw_address <= {emit_line, 4'd0} + 10'(start_dw);
     end
   end

@@ -96,29 +96,32 @@ async def test_alternate_bytes_narrow_beats(dut):
     tb.finish()
 
 
-@cocotb.test(timeout_time=300, timeout_unit="us")
-async def test_narrow_behind_owed_beats(dut):
-    """A 4 KB write of 16-byte beats accepted while about 63 beats are owed, the tightest deadline.
-
-    Dense strobes first, then every other byte strobed in both writes. The
-    block takes a 16-byte beat only every other cycle or slower, so the
-    deadline must not count those cycles.
-    """
-    tb = Tb(dut, seed=403, timeout=TIMEOUT, bad_rate=0.0, duplicate_rate=0.0)
+async def narrow_behind_owed(dut, seed, pattern):
+    """A 64-beat write of 64-byte beats, then a 4 KB write of 16-byte beats accepted with about 63 beats owed."""
+    tb = Tb(dut, seed=seed, timeout=TIMEOUT, bad_rate=0.0, duplicate_rate=0.0)
     await tb.start()
     watch = WriteWatch(dut)
-    for n, pattern in enumerate((-1, ALTERNATE)):
-        first = MEM32 + 0x10_0000 + 0x2000 * n
-        second = first + 0x1000
-        aws = len(watch.aw)
-        await write_and_check(tb, watch, [(first, strobed_beats(tb, first, 64, 6, pattern), 2, 6),
-                                          (second, strobed_beats(tb, second, 256, 4, pattern), 3, 4)],
-                              f"strobes {pattern & 0xFF:#x}")
-        accepted = watch.aw[aws:aws + 2]
-        tb.check(len(accepted) == 2 and accepted[1] - accepted[0] < 8,
-                 f"second AW {accepted} not accepted within 8 cycles of the first")
+    first = MEM32 + 0x10_0000
+    second = first + 0x1000
+    await write_and_check(tb, watch, [(first, strobed_beats(tb, first, 64, 6, pattern), 2, 6),
+                                      (second, strobed_beats(tb, second, 256, 4, pattern), 3, 4)],
+                          f"strobes {pattern & 0xFF:#x}")
+    tb.check(len(watch.aw) == 2 and watch.aw[1] - watch.aw[0] < 8,
+             f"second AW {watch.aw} not accepted within 8 cycles of the first")
     tb.compare_memory()
     tb.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_alternate_bytes_behind_owed_beats(dut):
+    """The tightest deadline with every other byte strobed: each beat is charged about one cycle."""
+    await narrow_behind_owed(dut, 403, ALTERNATE)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_full_narrow_beats_behind_owed_beats(dut):
+    """The tightest deadline with full strobes: the block takes a 16-byte beat every other cycle."""
+    await narrow_behind_owed(dut, 406, -1)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")

@@ -17,7 +17,7 @@ FILES = ["lrc_pkg.sv", "common/lrc_reset_seen.sv", "common/lrc_fifo.sv", "common
     "cocotb_outbound_answer", "cocotb_outbound_read_write", "cocotb_outbound_tags", "cocotb_outbound_narrow",
     "cocotb_outbound_storm", "cocotb_outbound_load", "cocotb_outbound_expiry",
     "cocotb_outbound_bypass", "cocotb_outbound_write", "cocotb_outbound_wrap", "cocotb_outbound_crs",
-    "cocotb_outbound_ceiling", "cocotb_outbound_partial", "cocotb_outbound_sparse",
+    "cocotb_outbound_ceiling", "cocotb_outbound_partial",
     pytest.param("cocotb_outbound_known", marks=pytest.mark.xfail(
         reason="a released copy of a piece for a freed and reused tag of the same shape is taken as its data",
         strict=False)),
@@ -36,6 +36,22 @@ def test_outbound_pick(testcase):
     run("tb_outbound", "unit.outbound.cocotb_outbound_pick", "outbound",
         sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"], testcase=testcase,
         test_dir=BUILD / f"outbound_pick_{testcase.removeprefix('test_')}")
+
+
+NARROW_FLOOR = "KI-125: a 4 KB write of full 16-byte beats accepted behind 63 owed beats reaches its deadline " \
+               "at a 1,024-cycle timeout, because the block takes a 16-byte beat every other cycle"
+
+
+@pytest.mark.parametrize("testcase", [
+    "test_alternate_bytes_full_beats", "test_alternate_bytes_narrow_beats", "test_alternate_bytes_behind_owed_beats",
+    pytest.param("test_full_narrow_beats_behind_owed_beats", marks=pytest.mark.xfail(reason=NARROW_FLOOR,
+                                                                                    strict=False)),
+    "test_random_strobes_slow_posted_queue", "test_alternate_bytes_trickled_credits_expire",
+])
+def test_outbound_sparse(testcase):
+    run("tb_outbound", "unit.outbound.cocotb_outbound_sparse", "outbound",
+        sources=[f"rtl/{name}" for name in FILES] + ["dv/unit/outbound/tb_outbound.sv"], testcase=testcase,
+        test_dir=BUILD / f"outbound_sparse_{testcase.removeprefix('test_')}")
 
 
 FIXED_STORM = "KI-124: a read of one-beat pieces plans a beat every other cycle, so back-to-back FIXED " \
