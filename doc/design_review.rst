@@ -774,17 +774,18 @@ covering test does not exist yet says so.
        and its deadline passed about 920 cycles after its AW, which
        triggered containment on a healthy link. A write of 256 16-byte beats
        failed the same way with those strobes, and with full strobes when 63
-       beats were owed ahead of it, because the emitter takes two cycles per
-       narrow beat. The deadline counted W beats as if the block took one
-       per cycle.
+       beats were owed ahead of it, because the block takes a 16-byte beat
+       every other cycle. The deadline counted W beats as if the block took
+       one per cycle.
      - high
-     - A write is charged one TLP per W beat. Cycles in which no W beat is
-       taken while the emitter picks or sends TLPs pause the deadline until
-       the write's last TLP has left, except while the P queue refuses the
-       last TLP of a beat, so a write whose data cannot leave still expires.
+     - A beat that forms several TLPs is charged for one. Cycles in which no
+       W beat is taken while such a beat's TLPs are sent pause the deadline
+       until the write's last TLP has left, except while the P queue refuses
+       the last TLP of a beat, so a write whose data cannot leave still
+       expires. The full 16-byte case is KI-125.
      - ``test_alternate_bytes_full_beats``,
        ``test_alternate_bytes_narrow_beats``,
-       ``test_narrow_behind_owed_beats``,
+       ``test_alternate_bytes_behind_owed_beats``,
        ``test_random_strobes_slow_posted_queue``,
        ``test_alternate_bytes_trickled_credits_expire``
        (``dv/unit/outbound``). No top-level test exists yet.

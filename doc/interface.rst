@@ -255,10 +255,10 @@ deadline is paused in those cycles. A write whose W data the host holds back
 is answered after its last W beat, with OKAY when nothing else failed, and
 never triggers containment. A W beat with sparse strobes can form up to 16
 MWrs, and the block sends one TLP per cycle. Until a write's last MWr has
-left, every cycle in which no W beat is taken while the block forms or sends
-MWrs of beats already taken also grows the bound by one cycle, except while
-the last MWr of a beat waits for posted credits or the link. The exact rule
-is in the specification (Completion timeout and tags).
+left, a cycle in which no W beat is taken while the block sends the MWrs of
+such a beat also grows the bound by one cycle, except while the last MWr of
+the beat waits for posted credits or the link. The exact rule is in the
+specification (Completion timeout and tags).
 
 Where requests meet
 -------------------

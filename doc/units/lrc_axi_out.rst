@@ -316,20 +316,22 @@ which the write still has W beats to take and WVALID is low, the stamp and
 the deadline both move one cycle later.
 
 The emitter sends one MWr per run at one TLP beat per cycle, so a 64-byte
-beat with sparse strobes takes up to 16 cycles and a 16-byte beat at least
-two. Each entry therefore has two flags. ``w_open`` is cleared by the write's
-last W beat and gates the WVALID pause. ``open`` is cleared by the write's
-done event and gates the emitter pause, which is raised in every cycle in
-which no W beat is taken and the emitter picks a run or has one on ``p_tlp``
-(``emit_busy``). A run that is the last of its W beat and is refused by
-``p_ready`` drops ``emit_busy``, so every beat is charged one TLP's wait and a
-write held by withheld posted credits still expires. The waits of the other
-runs are paused even when ``p_ready`` is low, because the unit cannot tell a
-slow link from withheld credits. Both inputs are registered first, because
-WVALID and ``p_ready`` come straight from the ports, so the move comes a cycle
-late and the AW cycle itself counts. A cycle in which the host offers a beat
-that the unit refuses while the emitter is idle is counted, so a write held
-by a full park still expires.
+beat with sparse strobes takes up to 16 cycles. Each entry therefore has two
+flags. ``w_open`` is cleared by the write's last W beat and gates the WVALID
+pause. ``open`` is cleared by the write's done event and gates the emitter
+pause, which is raised in every cycle in which no W beat is taken and the run
+on ``p_tlp`` is split (``emit_busy``). A run is split when a later DW of its
+end beat has strobes, or when the run before it was split that way
+(``split_open``, set at each run search). A split run that is the last of its
+beat and is refused by ``p_ready`` drops ``emit_busy``, so every beat is
+charged one TLP's wait and a write held by withheld posted credits still
+expires. The waits of the other split runs are paused even when ``p_ready``
+is low, because the unit cannot tell a slow link from withheld credits. Both
+inputs are registered first, because WVALID and ``p_ready`` come straight
+from the ports, so the move comes a cycle late and the AW cycle itself
+counts. A cycle in which the host offers a beat that the unit refuses while
+no split run is on ``p_tlp`` is counted, so a write held by a full park still
+expires.
 
 The ticket leaves for lrc_tag_tracker in the cycle after its done event is
 queued, and from then on the deadline runs in plain cycles there. The stamp
@@ -351,10 +353,11 @@ never held back, so the two cannot wait for each other.
 
 AW is held while 64 or more beats are owed, so a ticket counts at most 319
 beats. Each counted beat moves the deadline two cycles earlier while the
-write is charged about one cycle to take it (the other cycles its TLPs take
-are paused), so a healthy queue of writes stays clear of its deadlines only
-when the timeout is about 3 x 319 - 24 = 933 cycles or more, plus the write
-pipeline and the time W is held off. The hold costs
+write is charged about one cycle to take it (the other cycles of a split
+beat are paused), so a healthy queue of writes stays clear of its deadlines
+only when the timeout is about 3 x 319 - 24 = 933 cycles or more, plus the
+write pipeline and the time W is held off. A 16-byte beat with full strobes
+is a chunk of one run and is charged two cycles (KI-125). The hold costs
 no throughput, because the next AW is decoded long before 63 beats are taken. W beats of a memory write are collected in a fill buffer of four
 beats and handed to the emitter, so one chunk is collected while the previous
 one is sent.
