@@ -15,9 +15,9 @@ block's ports by directed tests against the base specification, the AXI4
 specification and the register map, and while they were mended. DR-66 and
 DR-67 were found in the reduced configuration, and DR-68 to DR-71 in the
 review of their mend. DR-72 was found by a probe with reads to a dead
-device, and DR-73 and DR-74 at the block's ports. The table keeps each
-fault, its severity, the fix now in the specification, and the test or run
-that covers it.
+device, DR-73 and DR-74 at the block's ports, and DR-75 at the block's ports
+with sparse write strobes. The table keeps each fault, its severity, the fix
+now in the specification, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -824,3 +824,27 @@ that covers it.
        and ``payload_supported_reduced`` and ``payload_supported_default``
        (``test_top_posted_ring.py``) read the value and send writes of that
        payload
+   * - DR-75
+     - At a 1,024-cycle timeout, a 4 KB write of 64-byte beats with WSTRB
+       0x5555555555555555 leaves as 1,024 one-DW MWrs at one TLP per cycle,
+       and its deadline passed about 920 cycles after its AW, which
+       triggered containment on a healthy link. A write of 256 16-byte beats
+       failed the same way with those strobes, and with full strobes when 63
+       beats were owed ahead of it, because the block takes a 16-byte beat
+       every other cycle. The deadline counted W beats as if the block took
+       one per cycle.
+     - high
+     - A beat that forms several TLPs is charged for one. Cycles in which no
+       W beat is taken while such a beat's TLPs are sent pause the deadline
+       until the write's last TLP has left, except while the P queue refuses
+       the last TLP of a beat, so a write whose data cannot leave still
+       expires. The full 16-byte case is KI-125.
+     - ``test_alternate_bytes_full_beats``,
+       ``test_alternate_bytes_narrow_beats``,
+       ``test_alternate_bytes_behind_owed_beats``,
+       ``test_random_strobes_slow_posted_queue``,
+       ``test_alternate_bytes_trickled_credits_expire``
+       (``dv/unit/outbound``), and ``sparse_write_64_beats_smallest_timeout``,
+       ``sparse_write_256_beats_smallest_timeout`` and
+       ``reduced_random_strobe_writes_s121`` to ``_s123``
+       (``test_top_sparse.py``)
