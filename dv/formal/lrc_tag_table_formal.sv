@@ -232,6 +232,7 @@ module lrc_tag_table_formal
       .rd_take_np       (rd_take_np),
       .rd_take_phantom  (rd_take_phantom),
       .rd_take_info     (rd_take_info),
+      .rd_next_pieces   (9'd1),
       .wr_take_valid    (wr_take_valid),
       .wr_take_discard  (1'b0),
       .wr_take_info     (wr_take_info),

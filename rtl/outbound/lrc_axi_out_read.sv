@@ -30,6 +30,7 @@ module lrc_axi_out_read
     output logic                              take_np,
     output logic                              take_phantom,
     output tag_info_t                         take_info,
+    output logic         [               8:0] next_pieces,   // reserved by the next cycle's piece
     output logic                              ticket_valid,
     input  logic                              ticket_ready,
     output read_ticket_t                      ticket,
@@ -349,6 +350,22 @@ module lrc_axi_out_read
       default:      ticket.answer = ANSWER_TAGS;
     endcase
   end
+
+  // The pieces that the next cycle's piece must reserve, zero unless it is
+  // the first of its read. lrc_tag_tracker registers its room compare from
+  // this, so its offer reads only flops.
+  logic started_next;
+
+  always_comb begin
+    started_next = started;
+    if (gen_pop) begin
+      started_next = 1'b0;
+    end else if (issue) begin
+      started_next = 1'b1;
+    end
+  end
+
+  assign next_pieces  = started_next ? 9'd0 : gen_load ? dec_pieces : read_pieces;
 
   assign take_valid   = issue;
   assign take_np      = route == ROUTE_NP && !phantom_mode;

@@ -23,6 +23,7 @@ module lrc_tag_table
     input  logic                              rd_take_np,
     input  logic                              rd_take_phantom,
     input  tag_info_t                         rd_take_info,
+    input  logic         [               8:0] rd_next_pieces,     // zero unless a first piece is next
     input  logic                              wr_take_valid,
     input  logic                              wr_take_discard,
     input  tag_info_t                         wr_take_info,
@@ -94,6 +95,13 @@ module lrc_tag_table
   typedef logic signed [RING_PTR_BITS:0] room_dw_t;
   typedef logic signed [COUNT_BITS:0] room_records_t;
 
+  // room for every piece of a read, or no check for a piece after the first
+  function automatic logic fits_pieces(input room_dw_t dw, input room_records_t records,
+                                       input logic [8:0] pieces);
+    return pieces == '0 || (!dw[RING_PTR_BITS] && !records[COUNT_BITS] &&
+                            int'(dw) >= int'({pieces, 5'd0}) && int'(records) >= int'({pieces, 1'b0}));
+  endfunction
+
   // verilator lint_off UNUSEDSIGNAL
   // The prefix is checked by the lookup.
   function automatic tag_t tag_index(input logic [TAG_BITS-1:0] wire_tag);
@@ -147,7 +155,7 @@ module lrc_tag_table
   logic          [              8:0] held_pieces;  // reserved for pieces of the current read
   room_dw_t                          room_dw;  // RESERVE_LIMIT less reserved and held DWs
   room_records_t                     room_records;
-  logic                              room_ok;
+  logic                              room_fits;  // the compare for this cycle's piece, registered
   logic                              collect;
   tag_t                     collect_tag;
   logic                     free_valid;
@@ -168,12 +176,10 @@ module lrc_tag_table
       .free_pop   (free_pop)
   );
 
-  // Non-posted takes are not checked, so the rooms can go below zero.
-  assign room_ok = !room_dw[RING_PTR_BITS] && !room_records[COUNT_BITS] &&
-                   int'(room_dw) >= int'({rd_take_info.read_pieces, 5'd0}) &&
-                   int'(room_records) >= int'({rd_take_info.read_pieces, 1'b0});
-
-  assign rd_tag_valid = free_valid && (room_ok || !rd_take_info.first_piece) && !flush;
+  // The room is compared a cycle ahead with the pieces that lrc_axi_out
+  // gives for its next piece, so the offer reads only flops. Non-posted
+  // takes are not checked, so the rooms can go below zero.
+  assign rd_tag_valid = free_valid && room_fits && !flush;
   assign rd_tag       = free_head;
   assign free_pop     = rd_take_valid && !rd_take_np && !rd_take_phantom;
 
@@ -425,7 +431,7 @@ module lrc_tag_table
   // FINISH EVENTS
   // ===========================================================================
   logic [     NUM_TAGS-1:0] free_now;
-  logic [     NUM_TAGS-1:0] free_early;
+  logic                     sent_freed;
   logic [     NUM_TAGS-1:0] quarantine_now;
   logic [     NUM_TAGS-1:0] expire_now;
   logic [              2:0] quarantine_added;
@@ -473,7 +479,7 @@ module lrc_tag_table
       .cancel_ok       (cancel_ok),
       .cancel_tag      (cancel_tag),
       .free_now        (free_now),
-      .free_early      (free_early),
+      .sent_freed      (sent_freed),
       .quarantine_now  (quarantine_now),
       .expire_now      (expire_now),
       .quarantine_added(quarantine_added),
@@ -489,7 +495,7 @@ module lrc_tag_table
   logic                        sent_quarantined;
   logic                        sent_undone;
 
-  assign sent_quarantined = np_sent_valid && expired[sent_tag] && !free_early[sent_tag];
+  assign sent_quarantined = np_sent_valid && expired[sent_tag] && !sent_freed;
   assign sent_undone      = sent_quarantined && rel_frees && sent_tag == rel_tag;
   assign count_kept       = quarantine_count + (TAG_INDEX_BITS + 1)'(quarantine_added) +
                             (TAG_INDEX_BITS + 1)'(sent_quarantined);
@@ -558,16 +564,25 @@ module lrc_tag_table
 
   // ROOM
   // The take information comes from registers, so the room after a take is
-  // worked out ahead and the late take and release strobes only select.
+  // worked out ahead, with and without a dropped copy and a write take, and
+  // the late take and release strobes only select.
+  logic       unfit_data;
+  logic [1:0] records_less;
+
+  assign unfit_data   = rel_unfit && rel_data;
+  assign records_less = 2'(wr_take) + 2'(unfit_data);
+
   always_comb begin
     room_dw_kept  = room_dw + room_dw_t'(returned_q);
     room_dw_taken = room_dw_kept + room_dw_t'({held_pieces, 5'd0}) - room_dw_t'({held_after, 5'd0});
     if (!rd_take_phantom) begin
       room_dw_taken = room_dw_taken - room_dw_t'(rd_take_info.length);
     end
-    room_dw_next = rd_take_valid ? room_dw_taken : room_dw_kept;
-    if (rel_unfit && rel_data) begin
-      room_dw_next = room_dw_next - room_dw_t'(rel_length);
+    if (unfit_data) begin
+      room_dw_next = rd_take_valid ? room_dw_taken - room_dw_t'(rel_length)
+                                   : room_dw_kept - room_dw_t'(rel_length);
+    end else begin
+      room_dw_next = rd_take_valid ? room_dw_taken : room_dw_kept;
     end
 
     room_records_kept  = room_records + room_records_t'(records_back_q);
@@ -576,13 +591,62 @@ module lrc_tag_table
     if (!rd_take_phantom) begin
       room_records_taken = room_records_taken - (rd_take_np ? room_records_t'(1) : room_records_t'(2));
     end
-    room_records_next = rd_take_valid ? room_records_taken : room_records_kept;
-    if (wr_take) begin
-      room_records_next = room_records_next - room_records_t'(1);
+    case (records_less)
+      2'd0: room_records_next = rd_take_valid ? room_records_taken : room_records_kept;
+      2'd1: begin
+        room_records_next = rd_take_valid ? room_records_taken - room_records_t'(1)
+                                          : room_records_kept - room_records_t'(1);
+      end
+      default: begin
+        room_records_next = rd_take_valid ? room_records_taken - room_records_t'(2)
+                                          : room_records_kept - room_records_t'(2);
+      end
+    endcase
+  end
+
+  // OFFER ROOM
+  // A first piece follows a take only when the take ended its read, and such
+  // a take leaves no piece held. The room after it is therefore worked out
+  // without the piece count, to keep the take information short of the
+  // registered compare.
+  room_dw_t      offer_dw_ended;
+  room_dw_t      offer_dw;
+  room_records_t offer_records_ended;
+  room_records_t offer_records;
+
+  always_comb begin
+    offer_dw_ended = room_dw_kept;
+    if (!rd_take_np) begin
+      offer_dw_ended = offer_dw_ended + room_dw_t'({held_pieces, 5'd0});
     end
-    if (rel_unfit && rel_data) begin
-      room_records_next = room_records_next - room_records_t'(1);
+    if (!rd_take_phantom) begin
+      offer_dw_ended = offer_dw_ended - room_dw_t'(rd_take_info.length);
     end
+    if (unfit_data) begin
+      offer_dw = rd_take_valid ? offer_dw_ended - room_dw_t'(rel_length)
+                               : room_dw_kept - room_dw_t'(rel_length);
+    end else begin
+      offer_dw = rd_take_valid ? offer_dw_ended : room_dw_kept;
+    end
+
+    offer_records_ended = room_records_kept;
+    if (!rd_take_np) begin
+      offer_records_ended = offer_records_ended + room_records_t'({held_pieces, 1'b0});
+    end
+    if (!rd_take_phantom) begin
+      offer_records_ended = offer_records_ended - (rd_take_np ? room_records_t'(1) : room_records_t'(2));
+    end
+    case (records_less)
+      2'd0: offer_records = rd_take_valid ? offer_records_ended : room_records_kept;
+      2'd1: begin
+        offer_records = rd_take_valid ? offer_records_ended - room_records_t'(1)
+                                      : room_records_kept - room_records_t'(1);
+      end
+      default: begin
+        offer_records = rd_take_valid ? offer_records_ended - room_records_t'(2)
+                                      : room_records_kept - room_records_t'(2);
+      end
+    endcase
   end
 
   // RESERVED COUNTS
@@ -631,6 +695,7 @@ module lrc_tag_table
       held_pieces      <= '0;
       room_dw          <= room_dw_t'(RESERVE_LIMIT);
       room_records     <= room_records_t'(RECORD_LIMIT);
+      room_fits        <= 1'b0;
       quarantine_count <= '0;
       np_next_valid    <= 1'b0;
       np_next          <= '0;
@@ -649,6 +714,8 @@ module lrc_tag_table
       held_pieces      <= '0;
       room_dw          <= room_dw_t'(RESERVE_LIMIT);
       room_records     <= room_records_t'(RECORD_LIMIT);
+      room_fits        <= fits_pieces(room_dw_t'(RESERVE_LIMIT), room_records_t'(RECORD_LIMIT),
+                                      rd_next_pieces);
       quarantine_count <= '0;
       np_next_valid    <= 1'b0;
       reissue_held     <= 1'b0;
@@ -730,11 +797,13 @@ module lrc_tag_table
         if (expire_now[t]) begin
           expired[t] <= 1'b1;
         end
-      end
-      // sent after the timeout: the completion may still come
-      if (np_sent_valid && expired[sent_tag] && !free_now[sent_tag]) begin
-        expired[sent_tag]     <= 1'b0;
-        quarantined[sent_tag] <= 1'b1;
+        // Sent after the timeout, so the completion may still come. Each tag
+        // checks its own free event, which keeps the release decision off a
+        // select by the sent tag.
+        if (np_sent_valid && sent_tag == tag_t'(t) && expired[t] && !free_now[t]) begin
+          expired[t]     <= 1'b0;
+          quarantined[t] <= 1'b1;
+        end
       end
 
       quarantine_count <= complete_valid ? count_released : count_kept;
@@ -743,6 +812,7 @@ module lrc_tag_table
       held_pieces <= held_next;
       room_dw <= room_dw_next;
       room_records <= room_records_next;
+      room_fits <= fits_pieces(offer_dw, offer_records, rd_next_pieces);
 
       // next NP tag
       np_next_valid <= 1'b0;
@@ -864,6 +934,26 @@ module lrc_tag_table
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       int'(room_records) == RECORD_LIMIT - int'(reserved_records) - int'({held_pieces, 1'b0}));
+
+  // The registered compare is that of the piece on offer, from the second
+  // cycle after reset, and a first piece leaves only with room for its read.
+  logic fits_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fits_known <= 1'b0;
+    end else begin
+      fits_known <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fits_known |-> room_fits == fits_pieces(room_dw, room_records,
+          rd_take_info.first_piece ? rd_take_info.read_pieces : 9'd0));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      read_piece && rd_take_info.first_piece && !rd_take_phantom |->
+      fits_pieces(room_dw, room_records, rd_take_info.read_pieces));
 
   // a read starts after the last piece of the one before, and never takes
   // more pieces than it reserved

@@ -32,7 +32,7 @@ module lrc_tag_table_finish
     input  logic [TAG_INDEX_BITS-1:0] cancel_tag,
     // what ends
     output logic [  CFG.num_tags-1:0] free_now,
-    output logic [  CFG.num_tags-1:0] free_early,         // without the release of this cycle
+    output logic                      sent_freed,         // the sent tag, without the release of this cycle
     output logic [  CFG.num_tags-1:0] quarantine_now,
     output logic [  CFG.num_tags-1:0] expire_now,
     output logic [               2:0] quarantine_added,   // without the release of this cycle
@@ -106,6 +106,7 @@ module lrc_tag_table_finish
   // ===========================================================================
   // PER TAG
   // ===========================================================================
+  logic [CFG.num_tags-1:0] free_early;
   logic [CFG.num_tags-1:0] quarantine_early;
   logic [CFG.num_tags-1:0] expire_early;
   logic [CFG.num_tags-1:0] rel_one;
@@ -136,6 +137,17 @@ module lrc_tag_table_finish
       free_now[t]       = free_early[t] || (rel_done && rel_frees && rel_one[t]);
       quarantine_now[t] = quarantine_early[t] && !(rel_done && rel_one[t]);
       expire_now[t]     = expire_early[t] && !(rel_done && rel_one[t]);
+    end
+  end
+
+  // The sent tag is compared with the slots, not picked from the per-tag
+  // frees, to keep a select over every tag off the quarantine count.
+  always_comb begin
+    sent_freed = 1'b0;
+    for (int f = 0; f < FREE_SLOTS; f++) begin
+      if (slot_free[f] && end_tag[f] == sent_tag) begin
+        sent_freed = 1'b1;
+      end
     end
   end
 

@@ -53,6 +53,7 @@ module lrc_tag_tracker
     input logic rd_take_np,
     input logic rd_take_phantom,
     input tag_info_t rd_take_info,
+    input logic [8:0] rd_next_pieces,  // reserved by the next cycle's piece
     input logic wr_take_valid,
     input logic wr_take_discard,
     input tag_info_t wr_take_info,
@@ -212,6 +213,7 @@ module lrc_tag_tracker
       .rd_take_np       (rd_take_np),
       .rd_take_phantom  (rd_take_phantom),
       .rd_take_info     (rd_take_info),
+      .rd_next_pieces   (rd_next_pieces),
       .wr_take_valid    (wr_take_valid),
       .wr_take_discard  (wr_take_discard),
       .wr_take_info     (wr_take_info),

@@ -167,6 +167,7 @@ module lrc_top
   logic                                                             rd_take_np;
   logic                                                             rd_take_phantom;
   lrc_outbound_pkg::tag_info_t                                      rd_take_info;
+  logic                                                    [     8:0] rd_next_pieces;
   logic                                                             wr_take_valid;
   logic                                                             wr_take_discard;
   lrc_outbound_pkg::tag_info_t                                      wr_take_info;
@@ -248,6 +249,7 @@ module lrc_top
       .rd_take_np        (rd_take_np),
       .rd_take_phantom   (rd_take_phantom),
       .rd_take_info      (rd_take_info),
+      .rd_next_pieces    (rd_next_pieces),
       .wr_take_valid     (wr_take_valid),
       .wr_take_discard   (wr_take_discard),
       .wr_take_info      (wr_take_info),
@@ -309,6 +311,7 @@ module lrc_top
       .rd_take_np        (rd_take_np),
       .rd_take_phantom   (rd_take_phantom),
       .rd_take_info      (rd_take_info),
+      .rd_next_pieces    (rd_next_pieces),
       .wr_take_valid     (wr_take_valid),
       .wr_take_discard   (wr_take_discard),
       .wr_take_info      (wr_take_info),

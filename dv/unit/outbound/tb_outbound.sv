@@ -202,6 +202,7 @@ module tb_outbound
   logic                              rd_take_np;
   logic                              rd_take_phantom;
   tag_info_t                         rd_take_info;
+  logic                              [8:0] rd_next_pieces;
   logic                              wr_take_valid;
   logic                              wr_take_discard;
   tag_info_t                         wr_take_info;
@@ -293,6 +294,7 @@ module tb_outbound
       .rd_take_np        (rd_take_np),
       .rd_take_phantom   (rd_take_phantom),
       .rd_take_info      (rd_take_info),
+      .rd_next_pieces    (rd_next_pieces),
       .wr_take_valid     (wr_take_valid),
       .wr_take_discard   (wr_take_discard),
       .wr_take_info      (wr_take_info),
@@ -350,6 +352,7 @@ module tb_outbound
       .rd_take_np        (rd_take_np),
       .rd_take_phantom   (rd_take_phantom),
       .rd_take_info      (rd_take_info),
+      .rd_next_pieces    (rd_next_pieces),
       .wr_take_valid     (wr_take_valid),
       .wr_take_discard   (wr_take_discard),
       .wr_take_info      (wr_take_info),
