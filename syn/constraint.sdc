@@ -206,10 +206,10 @@ switch -exact -- $design {
     # The take information leaves lrc_axi_out from its piece registers through
     # the route select, and here runs through the held piece count into the
     # room registers and the registered room compare.
-    lrc_input_budget {rd_take_info rd_take_np rd_take_phantom} 600 $io_min
+    lrc_input_budget {rd_take_info rd_take_np rd_take_phantom} 700 $io_min
     # The pieces of the next cycle's piece follow the take in lrc_axi_out and
     # are only compared with the room here and registered.
-    lrc_input_budget rd_next_pieces 1176 $io_min
+    lrc_input_budget rd_next_pieces 1276 $io_min
     # np_tag_valid also follows the registered drain through the NP offer
     lrc_output_budget np_tag_valid 1376 $io_min
   }
@@ -233,8 +233,8 @@ switch -exact -- $design {
     lrc_input_budget np_tag_valid 500 $io_min
     # the counterparts of the lrc_tag_tracker budgets on the take information
     # and the pieces of the next cycle's piece
-    lrc_output_budget {rd_take_info rd_take_np rd_take_phantom} 1276 $io_min
-    lrc_output_budget rd_next_pieces 700 $io_min
+    lrc_output_budget {rd_take_info rd_take_np rd_take_phantom} 1176 $io_min
+    lrc_output_budget rd_next_pieces 600 $io_min
     # the posted TLPs leave from the send stage registers
     lrc_output_budget {p_valid p_tlp} $reg_rest $io_min
     # The NP TLP is picked among the read, reissue and park registers in about

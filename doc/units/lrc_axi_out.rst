@@ -70,6 +70,9 @@ Ports
    * - ``rd_take_ready``, ``rd_take_valid``, ``rd_take_np``, ``rd_take_phantom``, ``rd_take_info``
      - in/out
      - a read piece takes a tag (``tag_info_t``, which also marks a configuration read of both Vendor ID bytes); phantom pieces take none
+   * - ``rd_next_pieces``
+     - out
+     - the pieces that the next cycle's read piece must reserve, zero unless it is the first of its read
    * - ``wr_take_valid``, ``wr_take_discard``, ``wr_take_info``
      - out
      - a parked write takes a non-posted tag, or leaves without one in drain

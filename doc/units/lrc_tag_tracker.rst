@@ -125,7 +125,9 @@ count (``read_pieces``) with ``first_piece`` and ``last_piece`` in the take
 information, all from registers. The count is one per 128-byte block of an
 INCR burst, one per beat of a FIXED burst, and one more than the blocks of
 the wrap region for a WRAP burst. A wrap that starts on a block boundary has one
-piece less than that.
+piece less than that. lrc_axi_out also gives the count that the piece on
+offer in the next cycle must reserve (``rd_next_pieces``). It is zero unless
+that piece is the first of its read, and it follows the take of the cycle.
 
 .. list-table::
    :header-rows: 1
@@ -147,9 +149,13 @@ piece less than that.
      - 1
 
 The room left is kept as a register for each count and updated in the cycle
-of the take, so the offer compares registers and no adder sits in front of
-``rd_tag_valid``. Each update already contains every earlier take, so reads
-never go past the room. Non-posted requests take their tag without the check.
+of the take. The offer's compare is made one cycle ahead, between
+``rd_next_pieces`` and the rooms after the take and release of the cycle, and
+registered, so ``rd_tag_valid`` is an AND of flops. Only a take that ends its
+read can be followed by a first piece, and such a take holds no pieces
+afterwards, so the room for the compare is worked out without the piece
+count. Each update already contains every earlier take, so reads never go
+past the room. Non-posted requests take their tag without the check.
 At most ``np_write_tags`` of them are outstanding, so the margin of 64 DWs
 requires ``np_write_tags`` to be 64 or fewer, and the record margin is twice
 ``np_write_tags``. The room registers are signed because these unchecked
@@ -173,8 +179,9 @@ The configuration must let a lone 4 KB read (32 pieces) through, so the ring
 must hold at least 1,024 + 64 = 1,088 DWs, and ``4 * num_tags`` less twice
 ``np_write_tags`` must be at least 64 records. The second follows from the
 rule of 32 read tags. It is asserted that neither count exceeds its size,
-that the rooms agree with the counts, that no read takes more pieces than it
-counted, and that both counts are zero once the tracker has been idle for four
+that the rooms agree with the counts, that the registered compare is the
+compare of the piece on offer, that a first piece leaves only with room for
+its read, that no read takes more pieces than it counted, and that both counts are zero once the tracker has been idle for four
 cycles.
 
 Completion records are kept in arrival order, one per completion with data,

@@ -224,6 +224,7 @@ module lrc_tag_table_formal
       .rst_n            (rst_n),
       .settings         (settings),
       .drain            (drain),
+      .offer_flush      (link_reset),
       .rd_tag_valid     (rd_tag_valid),
       .rd_tag           (rd_tag),
       .np_tag_valid     (np_tag_valid),

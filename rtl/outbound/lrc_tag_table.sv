@@ -14,6 +14,7 @@ module lrc_tag_table
     input  settings_t                         settings,
     input  drain_t                            drain,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                              offer_flush,        // the link reset, for the offers
     // free tags and takes from lrc_axi_out
     output logic                              rd_tag_valid,
     output logic         [TAG_INDEX_BITS-1:0] rd_tag,
@@ -179,7 +180,7 @@ module lrc_tag_table
   // The room is compared a cycle ahead with the pieces that lrc_axi_out
   // gives for its next piece, so the offer reads only flops. Non-posted
   // takes are not checked, so the rooms can go below zero.
-  assign rd_tag_valid = free_valid && room_fits && !flush;
+  assign rd_tag_valid = free_valid && room_fits && !offer_flush;
   assign rd_tag       = free_head;
   assign free_pop     = rd_take_valid && !rd_take_np && !rd_take_phantom;
 
@@ -191,7 +192,7 @@ module lrc_tag_table
 
   assign np_take      = (rd_take_valid && rd_take_np) || (wr_take_valid && !wr_take_discard);
   assign np_take_tag  = np_next;
-  assign np_tag_valid = np_next_valid && !flush;
+  assign np_tag_valid = np_next_valid && !offer_flush;
   assign np_tag       = np_next;
 
   // taken tag and what it was taken for

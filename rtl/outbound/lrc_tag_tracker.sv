@@ -84,12 +84,25 @@ module lrc_tag_tracker
   // Registered once here, so that no path runs from the drain port into the
   // tracker. Every use below takes the registered copy.
   drain_t drain_q;
+  logic   offer_flush;  // drain_q.link_reset, for the tag offers alone
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_q <= '0;
     end else begin
       drain_q <= drain;
+    end
+  end
+
+  // The tag offers take the link reset from a flop of their own, because
+  // drain_q.link_reset reaches them through the buffer tree of the whole
+  // flush. The copy is set at reset, which keeps synthesis from merging it
+  // with drain_q and only holds the offers in a cycle that has no free tag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_flush <= 1'b1;
+    end else begin
+      offer_flush <= drain.link_reset;
     end
   end
 
@@ -205,6 +218,7 @@ module lrc_tag_tracker
       .rst_n            (rst_n),
       .settings         (settings),
       .drain            (drain_q),
+      .offer_flush      (offer_flush),
       .rd_tag_valid     (table_rd_tag_valid),
       .rd_tag           (rd_tag),
       .np_tag_valid     (table_np_tag_valid),
@@ -481,6 +495,20 @@ module lrc_tag_tracker
 
   // deadlines are compared by the sign of a 32-bit difference
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !timeout_cycles[31]);
+
+  // the offers' copy of the link reset, from the first cycle after reset
+  logic offer_flush_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_flush_known <= 1'b0;
+    end else begin
+      offer_flush_known <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      offer_flush_known |-> offer_flush == drain_q.link_reset);
 
   // quarantined tags stay below the tag count
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
