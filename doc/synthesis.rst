@@ -218,8 +218,17 @@ only``.
        ``read_ticket_ready``, ``park_expire``
      - ``lrc_tag_tracker``, 1426
      - ``lrc_axi_out``, 450
-     - driven from registers, ``rd_tag_valid`` after a compare on the
-       reserved ring space; the take answers in the same cycle
+     - driven from registers, and the take answers in the same cycle
+   * - ``rd_take_info``, ``rd_take_np``, ``rd_take_phantom``
+     - ``lrc_axi_out``, 1176
+     - ``lrc_tag_tracker``, 700
+     - piece registers and the route select, then the held piece count, the
+       room registers and the registered room compare in the tracker
+   * - ``rd_next_pieces``
+     - ``lrc_axi_out``, 600
+     - ``lrc_tag_tracker``, 1276
+     - follows the take in ``lrc_axi_out``, only compared with the room and
+       registered in the tracker
    * - ``p_valid``, ``p_tlp``
      - ``lrc_axi_out``, 1501
      - ``lrc_tx_tl``, 375

@@ -139,6 +139,11 @@ switch -exact -- $design {
     # The posted ring read-ready follows the write stage of the ring (1448 ps
     # here), so lrc_axi_in gets only what is left and only registers it.
     lrc_output_budget posted_ring_read_ready 400 $io_min
+    # The completion ring read leaves the tracker's planner after its walk
+    # flags and tag decision, about 950 ps, and the full design had 197.7 ps
+    # to spare on the way into the read row register and enables of the ring
+    # banks here, so 50 ps of the cycle go to the tracker.
+    lrc_input_budget cpl_ring_read 988 $io_min
     # the valid of a UR or CA completion is the reject queue's head valid
     lrc_output_budget cpl_request_valid $reg_rest $io_min
     # order_idle and the completion queue count run on to receive_empty,
@@ -196,13 +201,15 @@ switch -exact -- $design {
     lrc_input_budget cpl_ahead 1626 $io_min
     # the counterparts of the lrc_rx_tl budgets above
     lrc_output_budget cpl_match 876 $io_min
+    lrc_output_budget cpl_ring_read 888 $io_min
     # The release comes from registers in lrc_order, and the sent and cancelled
     # tags from registers in lrc_tx_tl. Their drivers keep the default output
     # budget, which leaves the sum under one cycle.
     lrc_input_budget {cpl_release_valid cpl_release np_sent_valid np_sent_tag np_cancel_valid
       np_cancel_tag} $reg_max $io_min
     # the counterparts of the lrc_axi_out budgets below, driven from registers
-    lrc_output_budget {rd_tag_valid rd_take_ready read_ticket_ready park_expire} 1426 $io_min
+    lrc_output_budget {rd_tag_valid np_tag_valid rd_take_ready read_ticket_ready park_expire} \
+      1426 $io_min
     # The take information leaves lrc_axi_out from its piece registers through
     # the route select, and here runs through the held piece count into the
     # room registers and the registered room compare.
@@ -210,8 +217,6 @@ switch -exact -- $design {
     # The pieces of the next cycle's piece follow the take in lrc_axi_out and
     # are only compared with the room here and registered.
     lrc_input_budget rd_next_pieces 1276 $io_min
-    # np_tag_valid also follows the registered drain through the NP offer
-    lrc_output_budget np_tag_valid 1376 $io_min
   }
   lrc_axi_in {
     # the counterpart of the lrc_rx_tl budget above
@@ -229,8 +234,8 @@ switch -exact -- $design {
     # registers in lrc_tag_tracker. A take follows its offer in the same cycle
     # and keeps the default output budget, which leaves 488 ps for the take
     # here.
-    lrc_input_budget {rd_tag_valid rd_take_ready read_ticket_ready park_expire} 450 $io_min
-    lrc_input_budget np_tag_valid 500 $io_min
+    lrc_input_budget {rd_tag_valid np_tag_valid rd_take_ready read_ticket_ready park_expire} \
+      450 $io_min
     # the counterparts of the lrc_tag_tracker budgets on the take information
     # and the pieces of the next cycle's piece
     lrc_output_budget {rd_take_info rd_take_np rd_take_phantom} 1176 $io_min
