@@ -219,6 +219,12 @@ only``.
      - ``lrc_tag_tracker``, 1426
      - ``lrc_axi_out``, 450
      - driven from registers, and the take answers in the same cycle
+   * - ``cpl_ring_read``
+     - ``lrc_tag_tracker``, 888
+     - ``lrc_rx_tl``, 988
+     - planner walk flags and tag decision in the tracker (about 950 ps), and
+       197.7 ps to spare on the whole path into the ring bank reads in the
+       full design
    * - ``rd_take_info``, ``rd_take_np``, ``rd_take_phantom``
      - ``lrc_axi_out``, 1176
      - ``lrc_tag_tracker``, 700
@@ -421,21 +427,16 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - -
      - missed
 
-Ten units meet 1.876 ns with their ports. The tag tracker misses by 11.1 ps
-between registers, from the release lookahead (``u_ahead/rel_tag``) into
-the ``tag_expired`` flags of the tag table (41 levels). At its ports it
-misses by 955.7 ps from ``rd_take_info`` to ``rd_tag_valid`` (12 levels).
-A read's first piece is now offered only when the ring and the record
-table have room for the whole read, so ``rd_tag_valid`` compares the room
-registers with the piece count that ``lrc_axi_out`` presents in
-``rd_take_info``. The unit SDC gives that input half a cycle and the
-output the budget of a register, so the path has no time at all in the
-unit run. In the full design it runs from the piece count registers of
-``lrc_axi_out`` through the compare and back into its issue logic, and the
-worst path from the tracker's room registers into ``lrc_axi_out`` has
-368.4 ps to spare. The next port paths, from ``np_cancel_tag`` to
-``quarantine_count`` (-48.3 ps) and from ``rd_take_info`` to the room
-registers (-33.3 ps), also meet in the full design.
+Ten units meet 1.876 ns with their ports. The tag tracker of this run
+misses by 11.1 ps between registers, from the release lookahead
+(``u_ahead/rel_tag``) into the ``tag_expired`` flags of the tag table (41
+levels), and by 955.7 ps at its ports, from ``rd_take_info`` to
+``rd_tag_valid`` (12 levels). Its offer then compared the room registers
+with the piece count that ``lrc_axi_out`` presents in ``rd_take_info`` in
+the same cycle. In the full design the worst path from the tracker's room
+registers into ``lrc_axi_out`` had 368.4 ps to spare. The tracker has
+changed since this run (see Tag tracker below), and the full design has not
+been timed with the change.
 
 The full design misses by 11.2 ps on 57 endpoints, all of them the tracker
 path above. Every path that ends in another unit meets.
@@ -738,6 +739,13 @@ what became of them:
      - -534.1 ps register to register
      - Hierarchy kept in synthesis, multi-bit tag fields in register files.
        Still missed (KI-29)
+   * - ``lrc_tag_tracker`` release lookahead (``u_ahead/rel_tag``) into
+       ``tag_expired``
+     - -11.1 ps, 41 levels (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``);
+       -11.2 ps in the full design
+     - +440.4 ps, 31 levels (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``)
+     - A tag sent after its timeout checks its own free event instead of
+       the free events picked by the sent tag
 
 ``lrc_rx_tl`` maps to 257,629 cells, down from 270,760. Its ten largest
 contributors, counted in generic gates before ABC with the hierarchy kept,
@@ -754,8 +762,93 @@ one for the error log. Both could be shared, which was not done.
 Tag tracker
 -----------
 
-The tracker was synthesized alone (``LRC_SYNTH_ONLY=lrc_tag_tracker make
-synth``, 15 minutes) with these changes to its table reads and ring read:
+We synthesized the tracker of this version alone twice
+(``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``, 15 and 16 minutes). After
+the per-read reservation of ring space and records, it has these changes:
+
+- ``lrc_axi_out`` gives the pieces that its next cycle's piece must reserve
+  (``rd_next_pieces``). The tag table compares them with the rooms after the
+  take and release of the cycle and registers the result, so
+  ``rd_tag_valid`` is an AND of the free FIFO valid, that flop and a link
+  reset flop. No path runs from ``rd_take_info`` or ``rd_next_pieces`` to
+  ``rd_tag_valid``.
+- The rooms for that compare are worked out without the piece count,
+  because only a take that ends its read can be followed by a first piece.
+- The tag offers take the link reset from a flop of their own, set at
+  reset, and not through the buffer tree of ``drain_q``.
+- A tag sent after its timeout checks its own free event. The update of
+  ``tag_expired`` used to pick the free events by the sent tag, a select over
+  every tag behind the release decision. The quarantine count compares the
+  sent tag with the finish slots for the same reason.
+- The take information and ``rd_next_pieces`` have budgets of their own, and
+  ``cpl_ring_read`` moves 50 ps from ``lrc_rx_tl`` to the tracker (see the
+  unit port budgets above).
+
+The netlist of the second run, timed again with ``syn/timing.tcl`` under
+the SDC of this version, meets 1.876 ns on every path with 35.0 ps to spare
+and no failing endpoint (417,618 cells, 58,388.2 µm²). Its worst path runs
+between registers, from the lookahead's list count (``u_ahead/count``) into
+the planner's ``held_pred`` (42 levels). ``make synth`` itself timed it under
+the half-cycle budget that ``cpl_ring_read`` had before, and reported a miss
+of 11.3 ps at that port alone, from the planner's ``req_slot`` (20 levels). The first run, without the link
+reset flop of the offers, met with 33.2 ps between registers and missed by
+7.0 ps from ``drain_q`` to ``rd_tag_valid`` (7 levels). In that run
+``cpl_ring_read`` had 2.0 ps under its half-cycle budget. The planner did not
+change between the runs. ``lrc_axi_out`` has not been synthesized with
+``rd_next_pieces`` or under its new budgets.
+
+.. list-table:: Paths of the second run
+   :header-rows: 1
+   :widths: 36 14 12 38
+
+   * - Path
+     - Before (ps)
+     - Slack (ps)
+     - Levels and start
+   * - register to register, worst
+     - -11.1
+     - 35.0
+     - 42, ``u_ahead/count`` to ``u_read.u_order/held_pred``
+   * - ``u_ahead/rel_tag`` to ``u_table/tag_expired``
+     - -11.1
+     - 440.4
+     - 31
+   * - to ``rd_tag_valid``
+     - -955.7 (from ``rd_take_info``)
+     - 289.9
+     - 2, from the free FIFO valid
+   * - to ``np_tag_valid``
+     - -
+     - 334.6
+     - 2, from the link reset flop of the offers
+   * - ``rd_take_info`` to the room registers
+     - -33.3
+     - 193.5
+     - 21, into ``room_dw``
+   * - ``rd_next_pieces`` to ``room_fits``
+     - -
+     - 96.1
+     - 12
+   * - ``rd_take_valid``, worst
+     - -
+     - 98.7
+     - 16, into the free FIFO valid
+   * - ``rd_take_np``, worst
+     - -
+     - 117.9
+     - 18, into the cancel length register file
+   * - ``np_cancel_tag`` to ``quarantine_count``
+     - -48.3
+     - 365.0
+     - 29
+   * - to ``cpl_ring_read``
+     - -
+     - 38.7
+     - 20, from ``u_read.u_plan/req_slot``
+
+Before the per-read reservation, the tracker was synthesized alone
+(``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``, 15 minutes) with these
+changes to its table reads and ring read:
 
 - the expiry walk reads its slot's piece counts and its tag's owned bit
   into registers, a cycle ahead and with the changes of that cycle applied,
