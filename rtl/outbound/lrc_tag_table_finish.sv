@@ -32,7 +32,7 @@ module lrc_tag_table_finish
     input  logic [TAG_INDEX_BITS-1:0] cancel_tag,
     // what ends
     output logic [  CFG.num_tags-1:0] free_now,
-    output logic                      sent_freed,         // the sent tag, without the release of this cycle
+    output logic                      sent_freed,         // the sent tag ends, without the release of this cycle
     output logic [  CFG.num_tags-1:0] quarantine_now,
     output logic [  CFG.num_tags-1:0] expire_now,
     output logic [               2:0] quarantine_added,   // without the release of this cycle

@@ -81,8 +81,8 @@ module lrc_tag_tracker
   // ===========================================================================
   // DRAIN
   // ===========================================================================
-  // Registered once here, so that no path runs from the drain port into the
-  // tracker. Every use below takes the registered copy.
+  // Registered here, so that no path runs from the drain port into the
+  // tracker. Every use below takes a registered copy.
   drain_t drain_q;
   logic   offer_flush;  // drain_q.link_reset, for the tag offers alone
 
