@@ -53,6 +53,7 @@ module lrc_tag_tracker
     input logic rd_take_np,
     input logic rd_take_phantom,
     input tag_info_t rd_take_info,
+    input logic [8:0] rd_next_pieces,  // reserved by the next cycle's piece
     input logic wr_take_valid,
     input logic wr_take_discard,
     input tag_info_t wr_take_info,
@@ -80,15 +81,28 @@ module lrc_tag_tracker
   // ===========================================================================
   // DRAIN
   // ===========================================================================
-  // Registered once here, so that no path runs from the drain port into the
-  // tracker. Every use below takes the registered copy.
+  // Registered here, so that no path runs from the drain port into the
+  // tracker. Every use below takes a registered copy.
   drain_t drain_q;
+  logic   offer_flush;  // drain_q.link_reset, for the tag offers alone
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_q <= '0;
     end else begin
       drain_q <= drain;
+    end
+  end
+
+  // The tag offers take the link reset from a flop of their own, because
+  // drain_q.link_reset reaches them through the buffer tree of the whole
+  // flush. The copy is set at reset, which keeps synthesis from merging it
+  // with drain_q and only holds the offers in a cycle that has no free tag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_flush <= 1'b1;
+    end else begin
+      offer_flush <= drain.link_reset;
     end
   end
 
@@ -204,6 +218,7 @@ module lrc_tag_tracker
       .rst_n            (rst_n),
       .settings         (settings),
       .drain            (drain_q),
+      .offer_flush      (offer_flush),
       .rd_tag_valid     (table_rd_tag_valid),
       .rd_tag           (rd_tag),
       .np_tag_valid     (table_np_tag_valid),
@@ -212,6 +227,7 @@ module lrc_tag_tracker
       .rd_take_np       (rd_take_np),
       .rd_take_phantom  (rd_take_phantom),
       .rd_take_info     (rd_take_info),
+      .rd_next_pieces   (rd_next_pieces),
       .wr_take_valid    (wr_take_valid),
       .wr_take_discard  (wr_take_discard),
       .wr_take_info     (wr_take_info),
@@ -479,6 +495,20 @@ module lrc_tag_tracker
 
   // deadlines are compared by the sign of a 32-bit difference
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !timeout_cycles[31]);
+
+  // the offers' copy of the link reset, from the first cycle after reset
+  logic offer_flush_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_flush_known <= 1'b0;
+    end else begin
+      offer_flush_known <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      offer_flush_known |-> offer_flush == drain_q.link_reset);
 
   // quarantined tags stay below the tag count
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -172,6 +172,7 @@ module lrc_top
   logic                                                             rd_take_np;
   logic                                                             rd_take_phantom;
   lrc_outbound_pkg::tag_info_t                                      rd_take_info;
+  logic                                                    [     8:0] rd_next_pieces;
   logic                                                             wr_take_valid;
   logic                                                             wr_take_discard;
   lrc_outbound_pkg::tag_info_t                                      wr_take_info;
@@ -253,6 +254,7 @@ module lrc_top
       .rd_take_np        (rd_take_np),
       .rd_take_phantom   (rd_take_phantom),
       .rd_take_info      (rd_take_info),
+      .rd_next_pieces    (rd_next_pieces),
       .wr_take_valid     (wr_take_valid),
       .wr_take_discard   (wr_take_discard),
       .wr_take_info      (wr_take_info),
@@ -314,6 +316,7 @@ module lrc_top
       .rd_take_np        (rd_take_np),
       .rd_take_phantom   (rd_take_phantom),
       .rd_take_info      (rd_take_info),
+      .rd_next_pieces    (rd_next_pieces),
       .wr_take_valid     (wr_take_valid),
       .wr_take_discard   (wr_take_discard),
       .wr_take_info      (wr_take_info),
