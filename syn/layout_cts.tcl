@@ -10,13 +10,12 @@
 proc lrc_port_delays_on_clock_tree { } {
   set early ""
   set late ""
-  set block [ord::get_db_block]
   foreach pin [get_pins -of_objects [all_registers] -filter "is_clock"] {
     # Memory macros and laid-out blocks are left out. Their clock pins sit
     # deeper in the tree than any flip-flop, and the registers across a port
     # in the full design are flip-flops.
-    set instance [$block findInst [get_full_name [get_cells -of_objects $pin]]]
-    if { $instance ne "NULL" && [[$instance getMaster] isBlock] } {
+    set instance [sta::sta_to_db_inst [get_cells -of_objects $pin]]
+    if { [[$instance getMaster] isBlock] } {
       continue
     }
     set arrival_early [get_property $pin arrival_min_rise]
