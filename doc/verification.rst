@@ -2128,6 +2128,17 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        16-cycle budget of ``trigger_latency_write_deadline``, because those
        cycles cannot be seen at the top-level ports. The mend is to take a
        one-run chunk per cycle in the fill buffer and the emitter.
+   * - KI-126
+     - The answer planner plans the piece behind one that waited with its
+       table answer in hand, or behind a direct load whose first tag has one
+       beat, one cycle late. Each such read can put one idle cycle on R.
+     - allowed
+     - Found while one-beat pieces were mended. A wait only follows data that
+       was not ready, and a storm of INCR reads that start with a one-beat
+       piece stays within the answer bound (worst 2 cycles before the
+       timeout plus 64 in ``one_beat_piece_reads_dead_device``, and 2,998
+       cycles after the AR at a timeout of 3,000 in
+       ``test_incr_storm_crossing``).
 
 Not covered
 -----------

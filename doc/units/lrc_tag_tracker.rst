@@ -1125,8 +1125,8 @@ Decisions and limits
   can leave in either order.
 - The answered write's successor link, decoded and compared against the age
   rows, is the longest path of the B pick.
-- A write's deadline is paused only by WVALID low, not by which write the
-  host would offer next. A write accepted behind another whose data the
+- A write's deadline is paused by WVALID low and by the split TLPs of
+  ``lrc_axi_out``, not by which write the host would offer next. A write accepted behind another whose data the
   host holds back is paused with it, and a write behind data that the unit
   refuses is not.
 - The release lookahead keeps 16 reports. A backlog of more queued
