@@ -838,10 +838,14 @@ now in the specification, and the test or run that covers it.
        W beat is taken while such a beat's TLPs are sent pause the deadline
        until the write's last TLP has left, except while the P queue refuses
        the last TLP of a beat, so a write whose data cannot leave still
-       expires. The full 16-byte case is KI-125.
+       expires. A chunk of one beat that forms one run leaves the emitter
+       when its run is found, and a beat that arrives while a chunk waits in
+       the fill buffer is held in a spare beat, so narrow beats with full
+       strobes are taken one per cycle and charged one cycle each.
      - ``test_alternate_bytes_full_beats``,
        ``test_alternate_bytes_narrow_beats``,
        ``test_alternate_bytes_behind_owed_beats``,
+       ``test_full_narrow_beats_behind_owed_beats``,
        ``test_random_strobes_slow_posted_queue``,
        ``test_alternate_bytes_trickled_credits_expire``
        (``dv/unit/outbound``), and ``sparse_write_64_beats_smallest_timeout``,

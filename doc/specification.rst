@@ -514,16 +514,15 @@ earlier writes, so its deadline counts 319 beats (see the AW deadline below).
 It expires early by the 24 cycles of the answer pipeline, the 16 cycles of the
 containment trigger and two cycles per counted beat for the drain of the W
 data, less the 64 cycles allowed past the timeout, which is 614 cycles before
-the timeout ends. A W beat that forms several TLPs is charged about one
-cycle, because the cycles of its other TLPs are pauses (see the AW deadline
-below). With W data offered in every cycle the last beat is then taken about
-319 charged cycles after the AW, and the TLPs still to send after it are
-paused in the same way. A timeout of 3 x 319 - 24 = 933 cycles plus the write
-pipeline is therefore the least at which a write whose data flows never
-reaches its deadline, and the floor rounds this up to 1,024 cycles. A
-16-byte beat with full strobes forms one TLP and is charged the two cycles
-that the block takes for it, so the argument does not cover such a write
-behind 63 owed beats (KI-125).
+the timeout ends. Every W beat is charged about one cycle while its data
+flows. The block takes beats with full strobes at close to one per cycle,
+narrow beats included, and a beat that forms several TLPs is charged for
+one, because the cycles of its other TLPs are pauses (see the AW deadline
+below). With W data offered in every cycle the last beat is then taken
+about 319 charged cycles after the AW, and the TLPs still to send after it
+are paused in the same way. A timeout of 3 x 319 - 24 = 933 cycles plus the
+write pipeline is therefore the least at which a write whose data flows
+never reaches its deadline, and the floor rounds this up to 1,024 cycles.
 
 The timeout and a late completion for the same tag are serialized in one tag
 pipeline, so exactly one response leaves. A request still queued in
@@ -565,11 +564,11 @@ the AW handshake until the block has handed the write's last TLP to
 ``lrc_tx_tl`` moves the deadline one cycle later when no W beat is taken in
 it and the TLP on the block's P port is not the last of its beat, or follows
 one that is not. The exception is a cycle in which the P queue refuses a TLP
-that is the last of its beat, which is charged. Every other cycle is charged,
-so a beat that forms one TLP is charged every cycle spent on it, and a beat
-that forms several is charged for one of them. If the block still holds the write's data
-or TLPs three cycles before its deadline, the deadline is fixed at that
-point, and no later cycle counts as a pause.
+that is the last of its beat, which is charged. Every other cycle is
+charged, so a beat that forms one TLP is charged every cycle spent on it,
+and a beat that forms several is charged for one of them. If the block
+still holds the write's data or TLPs three cycles before its deadline, the
+deadline is fixed at that point, and no later cycle counts as a pause.
 
 We pause the waits of the other TLPs of a beat even while the P queue is
 full, because the emitter cannot tell a slow link from withheld credits. In

@@ -1482,8 +1482,7 @@ Known issues
 Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
 expected failure with the same reason. The expected failures at the time of
-writing are ``test_copy_for_reused_tag`` (KI-11) and
-``test_full_narrow_beats_behind_owed_beats`` (KI-125) in ``dv/unit/outbound``,
+writing are ``test_copy_for_reused_tag`` (KI-11) in ``dv/unit/outbound``,
 and ``release_back_to_back_s95`` and ``_s96`` in
 ``dv/top/test_top_release.py`` (KI-89).
 
@@ -2108,26 +2107,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        per read, and not tested. Copies of one completion are outside the
        base specification, and what the block does when the ring, the
        records or the queue then overflow has not been checked.
-   * - KI-125
-     - At a 1,024-cycle timeout, a 4 KB write of 16-byte beats with full
-       strobes, accepted while 16 or more beats are owed to an earlier write,
-       reaches its deadline before its last W beat and triggers containment.
-       Every such beat is a chunk of one MWr, which the block takes every
-       other cycle, and the deadline charges both cycles, so the floor
-       argument of the specification (one charged cycle per beat) does not
-       hold for it. ``test_full_narrow_beats_behind_owed_beats``
-       (``dv/unit/outbound``, expected failure) fails this way. On the unit
-       testbench the write alone took its last beat 513 cycles after its AW,
-       23 cycles inside its deadline, and behind 64 owed beats its deadline
-       passed 412 cycles after its AW.
-     - defect
-     - Found by a probe while sparse strobes were mended (DR-75). By the
-       same count a timeout of about 1,300 cycles covers every such write.
-       Pausing every cycle in which the emitter picks or sends a TLP was
-       tried and moved the detection of a refused write of full 16-byte beats past the
-       16-cycle budget of ``trigger_latency_write_deadline``, because those
-       cycles cannot be seen at the top-level ports. The mend is to take a
-       one-run chunk per cycle in the fill buffer and the emitter.
 
 Not covered
 -----------

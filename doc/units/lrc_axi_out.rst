@@ -356,11 +356,16 @@ beats. Each counted beat moves the deadline two cycles earlier while the
 write is charged about one cycle to take it (the other cycles of a split
 beat are paused), so a healthy queue of writes stays clear of its deadlines
 only when the timeout is about 3 x 319 - 24 = 933 cycles or more, plus the
-write pipeline and the time W is held off. A 16-byte beat with full strobes
-is a chunk of one run and is charged two cycles (KI-125). The hold costs
-no throughput, because the next AW is decoded long before 63 beats are taken. W beats of a memory write are collected in a fill buffer of four
-beats and handed to the emitter, so one chunk is collected while the previous
-one is sent.
+write pipeline and the time W is held off. The hold costs no throughput,
+because the next AW is decoded long before 63 beats are taken.
+
+W beats of a memory write are collected in a fill buffer of four beats and
+handed to the emitter, so one chunk is collected while the previous one is
+sent. A beat that arrives while a complete chunk still waits in the fill
+buffer is written into the fill buffer when the emitter takes the chunk in
+that cycle, and into a spare beat register otherwise. The spare beat moves
+into the fill buffer with the next hand-over. W is refused only while the
+spare beat is full, so ``w_ready`` is decoded from registers.
 
 - A chunk of a full-width INCR burst ends at the aligned boundary of
   Max_Payload_Size or 256 bytes, whichever is smaller, or at WLAST. A TLP
@@ -389,8 +394,19 @@ chunk and the payload FIFO of lrc_tx_tl needs known check bits for every line.
 The next run is found while the last beat of the current one is
 offered, so runs follow without a gap. A chunk is released with the last beat
 of its last run, and the first run of the next chunk is loaded one cycle
-later. The fill buffer takes no W beat in the cycle in which it hands over a
-complete chunk, so at 256-byte writes the two gaps fall together.
+later.
+
+A chunk of one beat whose strobes form exactly one run (``emit_single``, from
+the strobes of the fill buffer at the hand-over) is released in the cycle in
+which its run is found instead. The send stage keeps the page and address
+type of its own run, and when a released chunk was the last of its write
+(``run_owes``) it queues the done event at the run's P handshake. Narrow
+beats with full strobes, and full WRAP or FIXED beats, therefore pass at one
+per cycle, and each is charged one cycle against the AW deadline. Such a chunk
+is held until its run has left, as other chunks are, when it ends a write and
+the done queue has no room or the run ahead still owes a done event, so that
+every done event finds room. A chunk that sends nothing waits until a
+released chunk's run has left, so done events stay in order.
 
 We cap posted payload at 256 bytes even when MPS is larger. The fill buffer then
 needs four beats, and 256-byte TLPs already carry the posted throughput target.

@@ -44,6 +44,7 @@ module lrc_axi_out_write
   localparam int unsigned OWED_LIMIT = 64;  // owed W beats that hold AW
   localparam int unsigned CHUNK_DW = CHUNK_BEATS * DW_PER_BEAT;
   localparam int unsigned POS_BITS = $clog2(CHUNK_DW);
+  localparam int unsigned COUNT_BITS = $clog2(CHUNK_BEATS + 1);
 
   typedef struct packed {
     logic [BYTES_PER_BEAT-1:0][7:0] data;
@@ -203,37 +204,51 @@ module lrc_axi_out_write
   // ===========================================================================
   // W BEATS INTO CHUNKS
   // ===========================================================================
-  logic        [                      8:0] beat_count;
-  logic        [                     11:0] beat_address;
-  logic        [                     11:0] next_beat_address;
-  logic        [                     12:0] beat_bytes;
-  logic        [                     12:0] wrap_size;
-  logic        [                     11:0] wrap_mask;
-  logic                                    wrap_top;  // the beat ends the wrap region
-  logic        [                      1:0] chunk_lines_log;
-  logic                                    chunk_open;
-  logic                                    chunk_end;
-  logic                                    marker_needed;
-  logic                                    marker_sent;
-  logic                                    emit_loaded;
+  logic        [            8:0] beat_count;
+  logic        [           11:0] beat_address;
+  logic        [           11:0] next_beat_address;
+  logic        [           12:0] beat_bytes;
+  logic        [           12:0] wrap_size;
+  logic        [           11:0] wrap_mask;
+  logic                          wrap_top;  // the beat ends the wrap region
+  logic        [            1:0] chunk_lines_log;
+  logic                          chunk_open;
+  logic                          chunk_end;
+  logic                          marker_needed;
+  logic                          marker_sent;
+  logic                          emit_loaded;
 
   // fill buffer
-  logic                                    fill_valid;
-  chunk_beat_t [          CHUNK_BEATS-1:0] fill_beat;
-  logic        [$clog2(CHUNK_BEATS+1)-1:0] fill_count;
-  logic        [                      5:0] fill_line;
-  logic        [                     51:0] fill_page;
-  logic                                    fill_above_4g;
-  logic                                    fill_last;
-  logic                                    fill_marker;
-  logic                                    fill_parked;
-  logic        [                      1:0] fill_resp;
+  logic                          fill_valid;
+  chunk_beat_t [CHUNK_BEATS-1:0] fill_beat;
+  logic        [ COUNT_BITS-1:0] fill_count;
+  logic        [            5:0] fill_line;
+  logic        [           51:0] fill_page;
+  logic                          fill_above_4g;
+  logic                          fill_last;
+  logic                          fill_marker;
+  logic                          fill_parked;
+  logic        [            1:0] fill_resp;
+  logic        [ COUNT_BITS-1:0] fill_index;  // slot of the next beat
+  logic                          fill_take;  // W beat into the fill buffer
+
+  // spare beat, taken while a finished chunk waits in the fill buffer
+  logic                          spare_valid;
+  chunk_beat_t                   spare_beat;
+  logic        [            5:0] spare_line;
+  logic        [           51:0] spare_page;
+  logic                          spare_above_4g;
+  logic                          spare_last;
+  logic                          spare_end;  // the beat ends its chunk
+  logic        [            1:0] spare_resp;
+  logic                          spare_take;
+  logic                          spare_move;
 
   // local and parked writes
-  logic                                    local_pending;
-  logic                                    local_done;
-  logic        [                     31:0] w_dw;
-  logic        [                      3:0] w_be;
+  logic                          local_pending;
+  logic                          local_done;
+  logic        [           31:0] w_dw;
+  logic        [            3:0] w_be;
 
   assign chunk_lines_log = (settings.max_payload == 3'd0) ? 2'd1 : 2'd2;
   assign w_last          = beat_count == cmd_beats - 9'd1;
@@ -265,9 +280,12 @@ module lrc_axi_out_write
   assign w_dw = s_axi_req.w.data[32*cmd_dw_lane+:32];
   assign w_be = s_axi_req.w.strb[4*cmd_dw_lane+:4];
 
-  // The fill buffer takes W while it is open; a finished chunk waits there
-  // until the emitter has taken the previous one.
-  assign chunk_open = cmd_valid && !fill_valid && !marker_sent;
+  // A memory beat that arrives while a finished chunk waits in the fill
+  // buffer goes to the spare beat, unless the emitter takes the chunk in the
+  // same cycle. W ready then depends on registers only, and a chunk of one
+  // beat can be taken in every cycle.
+  assign chunk_open = cmd_valid && !marker_sent && !spare_valid &&
+                      (cmd_route == ROUTE_MEM || !fill_valid);
 
   always_comb begin
     w_ready = 1'b0;
@@ -280,8 +298,12 @@ module lrc_axi_out_write
     end
   end
 
-  assign w_take    = s_axi_req.w_valid && w_ready;
-  assign park_push = w_take && cmd_route == ROUTE_NP;
+  assign w_take        = s_axi_req.w_valid && w_ready;
+  assign fill_index    = fill_valid ? '0 : fill_count;
+  assign fill_take     = w_take && cmd_route == ROUTE_MEM && (!fill_valid || emit_loaded);
+  assign spare_take    = w_take && cmd_route == ROUTE_MEM && fill_valid && !emit_loaded;
+  assign spare_move    = spare_valid && emit_loaded;
+  assign park_push     = w_take && cmd_route == ROUTE_NP;
   assign marker_needed = cmd_route != ROUTE_MEM;
 
   always_comb begin
@@ -291,10 +313,10 @@ module lrc_axi_out_write
     park_entry.data         = w_dw;
   end
 
-  // The command ends when its last beat (or its marker) moves to the fill buffer.
-  assign cmd_finish = cmd_valid && !fill_valid &&
-                      ((w_take && w_last && !marker_needed) ||
-                       (marker_sent && (cmd_route != ROUTE_LOCAL || local_done)));
+  // The command ends when its last beat (or its marker) is taken.
+  assign cmd_finish = cmd_valid && ((w_take && w_last && !marker_needed) ||
+                      (marker_sent && (cmd_route != ROUTE_LOCAL || local_done) && !fill_valid &&
+                       !spare_valid));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,8 +352,8 @@ module lrc_axi_out_write
       if (w_take && cmd_route == ROUTE_LOCAL) begin
         local_pending <= 1'b1;
       end
-      if (w_take && cmd_route == ROUTE_MEM) begin
-        fill_count  <= fill_count + 1'b1;
+      if (fill_take) begin
+        fill_count  <= fill_index + 1'b1;
         fill_marker <= 1'b0;
         fill_parked <= 1'b0;
         fill_resp   <= drain.drain ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
@@ -340,11 +362,20 @@ module lrc_axi_out_write
           fill_valid <= 1'b1;
         end
       end
+      if (spare_move) begin
+        fill_count  <= COUNT_BITS'(1);
+        fill_marker <= 1'b0;
+        fill_parked <= 1'b0;
+        fill_resp   <= spare_resp;
+        fill_last   <= spare_last;
+        fill_valid  <= spare_end;
+      end
       // one marker per non-memory command carries its answer in order
       if (w_take && w_last && marker_needed) begin
         marker_sent <= 1'b1;
       end
-      if (cmd_valid && marker_sent && (cmd_route != ROUTE_LOCAL || local_done) && !fill_valid) begin
+      if (cmd_valid && marker_sent && (cmd_route != ROUTE_LOCAL || local_done) && !fill_valid &&
+          !spare_valid) begin
         fill_valid  <= 1'b1;
         fill_marker <= 1'b1;
         fill_last   <= 1'b1;
@@ -360,8 +391,8 @@ module lrc_axi_out_write
   end
 
   always_ff @(posedge clk) begin
-    if (w_take && cmd_route == ROUTE_MEM) begin
-      if (fill_count == '0) begin
+    if (fill_take) begin
+      if (fill_index == '0) begin
         fill_line     <= beat_address[11:6];
         fill_page     <= cmd_page;
         fill_above_4g <= cmd_above_4g;
@@ -369,8 +400,40 @@ module lrc_axi_out_write
           fill_beat[b].strb <= '0;
         end
       end
-      fill_beat[fill_count[1:0]].data <= s_axi_req.w.data;
-      fill_beat[fill_count[1:0]].strb <= drain.drain ? '0 : s_axi_req.w.strb;
+      fill_beat[fill_index[1:0]].data <= s_axi_req.w.data;
+      fill_beat[fill_index[1:0]].strb <= drain.drain ? '0 : s_axi_req.w.strb;
+    end else if (spare_move) begin
+      fill_line     <= spare_line;
+      fill_page     <= spare_page;
+      fill_above_4g <= spare_above_4g;
+      for (int b = 1; b < CHUNK_BEATS; b++) begin
+        fill_beat[b].strb <= '0;
+      end
+      fill_beat[0] <= spare_beat;
+    end
+  end
+
+  // SPARE BEAT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid <= 1'b0;
+    end else if (spare_take) begin
+      spare_valid <= 1'b1;
+    end else if (spare_move) begin
+      spare_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spare_take) begin
+      spare_beat.data <= s_axi_req.w.data;
+      spare_beat.strb <= drain.drain ? '0 : s_axi_req.w.strb;
+      spare_line      <= beat_address[11:6];
+      spare_page      <= cmd_page;
+      spare_above_4g  <= cmd_above_4g;
+      spare_last      <= w_last;
+      spare_end       <= chunk_end;
+      spare_resp      <= drain.drain ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end
   end
 
@@ -455,6 +518,32 @@ module lrc_axi_out_write
     end
   end
 
+  logic [DW_PER_BEAT-1:0] load_below;  // a DW below i has strobes
+  logic [DW_PER_BEAT-1:0] load_above;  // a DW above i has strobes
+  logic                   load_single;  // one beat that forms one run
+
+  // One run covers a beat when its DWs with strobes are contiguous, the first
+  // of several may start a run, the last may end one, and those between are full.
+  always_comb begin
+    for (int i = 0; i < DW_PER_BEAT; i++) begin
+      load_below[i] = (load_nonzero[DW_PER_BEAT-1:0] & ~({DW_PER_BEAT{1'b1}} << i)) != '0;
+      load_above[i] = (load_nonzero[DW_PER_BEAT-1:0] & (({DW_PER_BEAT{1'b1}} << i) << 1)) != '0;
+    end
+
+    load_single = fill_count == COUNT_BITS'(1) && !fill_marker;
+    for (int i = 0; i < DW_PER_BEAT; i++) begin
+      if (load_below[i] && load_above[i] && !load_full[i]) begin
+        load_single = 1'b0;
+      end
+      if (load_nonzero[i] && !load_below[i] && load_above[i] && !load_start_ok[i]) begin
+        load_single = 1'b0;
+      end
+      if (load_nonzero[i] && load_below[i] && !load_above[i] && !load_end_ok[i]) begin
+        load_single = 1'b0;
+      end
+    end
+  end
+
   // ===========================================================================
   // EMITTER, RUN SEARCH
   // ===========================================================================
@@ -471,7 +560,9 @@ module lrc_axi_out_write
   logic                                     emit_marker;
   logic                                     emit_parked;
   logic        [         1:0]               emit_resp;
+  logic                                     emit_single;  // one beat that forms one run
   logic                                     emit_release;
+  logic                                     single_release;
   logic                                     done_room;
   write_done_t                              done_in;
   logic                                     discard;
@@ -516,12 +607,17 @@ module lrc_axi_out_write
   logic                 split_open;  // a TLP of the current beat is still to come
   logic                 run_eop;
   logic                 run_done;
+  logic                 run_detached;  // its chunk has left the emitter
+  logic                 run_owes;  // and was the last of its write
+  logic                 detached_end;
+  logic  [        51:0] run_page;
+  logic                 run_above_4g;
   logic                 p_take;
   beat_t                run_data;
   logic  [POS_BITS-1:0] data_base;  // first DW of the beat loaded next
 
   assign run_eop  = run_beats_left == '0;
-  assign p_valid  = run_valid && !discard;
+  assign p_valid  = run_valid && !drain.drain;
   assign p_take   = p_valid && p_ready;
   assign run_done = p_take && run_eop;
   assign find     = emit_valid && !emit_marker && !discard && found && (!run_valid || run_done);
@@ -540,28 +636,38 @@ module lrc_axi_out_write
 
   always_comb begin
     p_tlp                  = '0;
-    p_tlp.hdr.fmt_type     = emit_above_4g ? FT_MWR64 : FT_MWR32;
+    p_tlp.hdr.fmt_type     = run_above_4g ? FT_MWR64 : FT_MWR32;
     p_tlp.hdr.requester_id = requester_id;
     p_tlp.hdr.length       = 10'(run_length);
     p_tlp.hdr.first_be     = run_first_be;
     p_tlp.hdr.last_be      = run_last_be;
-    p_tlp.hdr.address      = {emit_page, run_dw_address, 2'b00};
+    p_tlp.hdr.address      = {run_page, run_dw_address, 2'b00};
     p_tlp.sop              = run_first;
     p_tlp.eop              = run_eop;
     p_tlp.bad              = 1'b0;
     p_tlp.data             = run_data;
   end
 
-  // the chunk leaves with its last run, or at once when it holds nothing to send
-  assign chunk_done   = emit_valid &&
-                        (emit_marker || discard || (!found && (!run_valid || run_done)));
-  assign emit_release = chunk_done && (!emit_last || done_room);
-  assign done_push = chunk_done && emit_last && done_room;
+  // The chunk leaves with its last run, or at once when it holds nothing to
+  // send. A chunk of one run leaves when that run is found, so that the next
+  // chunk can be loaded in the same cycle, and its done event then goes with
+  // the run. It stays when its done event might find the queue full.
+  assign single_release = find && emit_single &&
+                          (!emit_last || (done_room && !(run_valid && run_owes)));
+  assign chunk_done     = emit_valid && !(run_valid && run_detached) &&
+                          (emit_marker || discard || (!found && (!run_valid || run_done)));
+  assign emit_release = single_release || (chunk_done && (!emit_last || done_room));
+  assign detached_end = run_valid && run_detached && (run_done || drain.drain);
+  assign done_push = (chunk_done && emit_last && done_room) || (detached_end && run_owes);
 
   always_comb begin
-    done_in        = '0;
-    done_in.parked = emit_parked;
-    done_in.resp   = (drain.drain && !emit_marker) ? AXI_RESP_SLVERR : emit_resp;
+    done_in = '0;
+    if (run_valid && run_detached) begin
+      done_in.resp = drain.drain ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    end else begin
+      done_in.parked = emit_parked;
+      done_in.resp   = (drain.drain && !emit_marker) ? AXI_RESP_SLVERR : emit_resp;
+    end
   end
 
   // Done events leave from a queue with a registered room flag, so no path
@@ -593,6 +699,8 @@ module lrc_axi_out_write
       run_first      <= 1'b0;
       run_base       <= '0;
       run_beats_left <= '0;
+      run_detached   <= 1'b0;
+      run_owes       <= 1'b0;
       split_open     <= 1'b0;
     end else begin
       if (emit_loaded) begin
@@ -610,13 +718,15 @@ module lrc_axi_out_write
         emit_remaining <= after_end;
       end
 
-      if (emit_release || (run_done && !find)) begin
-        run_valid <= 1'b0;
-      end else if (find) begin
+      if (find) begin
         run_valid      <= 1'b1;
         run_first      <= 1'b1;
         run_base       <= start_dw;
         run_beats_left <= 2'((end_dw - start_dw) >> 4);
+        run_detached   <= single_release;
+        run_owes       <= single_release && emit_last;
+      end else if (emit_release || run_done || detached_end) begin
+        run_valid <= 1'b0;
       end else if (p_take) begin
         run_first      <= 1'b0;
         run_base       <= run_base + POS_BITS'(DW_PER_BEAT);
@@ -665,6 +775,8 @@ module lrc_axi_out_write
       run_last       <= !emit_line_more[end_dw];
       run_split      <= emit_line_more[end_dw] || split_open;
       run_dw_address <= {emit_line, 4'd0} + 10'(start_dw);
+      run_page       <= emit_page;
+      run_above_4g   <= emit_above_4g;
     end
   end
 
@@ -677,6 +789,7 @@ module lrc_axi_out_write
       emit_marker    <= fill_marker;
       emit_parked    <= fill_parked;
       emit_resp      <= fill_resp;
+      emit_single    <= load_single;
       emit_be        <= load_be;
       emit_run_end   <= load_run_end;
       emit_line_more <= load_line_more;
@@ -686,7 +799,8 @@ module lrc_axi_out_write
     end
   end
 
-  assign busy = decode_busy || ticket_held || cmd_valid || fill_valid || emit_valid || done_valid;
+  assign busy = decode_busy || ticket_held || cmd_valid || fill_valid || spare_valid || emit_valid ||
+                done_valid;
 
   // ===========================================================================
   // ASSERTIONS
@@ -725,6 +839,18 @@ module lrc_axi_out_write
   // the release of a chunk with a run in flight is a discard
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       emit_release && run_valid && !run_done |-> discard);
+
+  // a chunk leaves at its run search only with no other run
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      single_release |-> after_end == '0 && emit_run_end[start_dw] == end_dw);
+
+  // the done event of a detached run finds room
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      detached_end && run_owes |-> done_room);
+
+  // a beat goes to the spare only behind a finished chunk
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      spare_take |-> fill_valid && !spare_valid);
 `endif
 
 endmodule

@@ -120,7 +120,7 @@ async def test_alternate_bytes_behind_owed_beats(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_full_narrow_beats_behind_owed_beats(dut):
-    """The tightest deadline with full strobes: the block takes a 16-byte beat every other cycle."""
+    """The tightest deadline with full strobes: each 16-byte beat is a chunk of one run, taken one per cycle."""
     await narrow_behind_owed(dut, 406, -1)
 
 

@@ -489,7 +489,7 @@ class Tb:
                     target = b - write["address"] + translated
                     if kind == MEM:
                         self.reference[target] = value
-                        write["written"][target] = value
+                        write["written"].setdefault(target, set()).add(value)
                     elif kind == IO:
                         self.ref_io = getattr(self, "ref_io", {})
                         self.ref_io[target] = value
@@ -500,7 +500,8 @@ class Tb:
 
     def unordered_writes(self):
         # A read whose AR comes before a write's B is not ordered against that
-        # write, so it can return the old or the written bytes.
+        # write, so it can return the old or any of the written bytes. A FIXED
+        # burst writes the same bytes once per beat.
         return [write for queue in self.expected_b.values() for write in queue]
 
     def unordered_bytes(self, request, beat):
@@ -511,8 +512,8 @@ class Tb:
             return {}
         waiting = defaultdict(set)
         for write in request["unordered"]:
-            for target, value in write["written"].items():
-                waiting[target].add(value)
+            for target, values in write["written"].items():
+                waiting[target] |= values
         a = beat_addresses(address, request["beat_count"], request["size"], request["burst"])[index]
         lanes, byte_addresses = beat_lanes(a, request["size"])
         return {lane: waiting[b - address + translated] for lane, b in zip(lanes, byte_addresses)

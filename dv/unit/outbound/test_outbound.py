@@ -38,15 +38,10 @@ def test_outbound_pick(testcase):
         test_dir=BUILD / f"outbound_pick_{testcase.removeprefix('test_')}")
 
 
-NARROW_FLOOR = "KI-125: a 4 KB write of full 16-byte beats accepted behind 63 owed beats reaches its deadline " \
-               "at a 1,024-cycle timeout, because the block takes a 16-byte beat every other cycle"
-
-
 @pytest.mark.parametrize("testcase", [
     "test_alternate_bytes_full_beats", "test_alternate_bytes_narrow_beats", "test_alternate_bytes_behind_owed_beats",
-    pytest.param("test_full_narrow_beats_behind_owed_beats", marks=pytest.mark.xfail(reason=NARROW_FLOOR,
-                                                                                    strict=False)),
-    "test_random_strobes_slow_posted_queue", "test_alternate_bytes_trickled_credits_expire",
+    "test_full_narrow_beats_behind_owed_beats", "test_random_strobes_slow_posted_queue",
+    "test_alternate_bytes_trickled_credits_expire",
 ])
 def test_outbound_sparse(testcase):
     run("tb_outbound", "unit.outbound.cocotb_outbound_sparse", "outbound",
