@@ -364,8 +364,8 @@ handed to the emitter, so one chunk is collected while the previous one is
 sent. A beat that arrives while a complete chunk still waits in the fill
 buffer is written into the fill buffer when the emitter takes the chunk in
 that cycle, and into a spare beat register otherwise. The spare beat moves
-into the fill buffer with the next hand-over. W is refused only while the
-spare beat is full, so ``w_ready`` is decoded from registers.
+into the fill buffer with the next hand-over. A memory beat is refused only
+while the spare beat is full, so ``w_ready`` is decoded from registers.
 
 - A chunk of a full-width INCR burst ends at the aligned boundary of
   Max_Payload_Size or 256 bytes, whichever is smaller, or at WLAST. A TLP
