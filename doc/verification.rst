@@ -1482,8 +1482,7 @@ Known issues
 Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
 expected failure with the same reason. The expected failures at the time of
-writing are ``test_copy_for_reused_tag`` (KI-11) and
-``test_full_narrow_beats_behind_owed_beats`` (KI-125) in ``dv/unit/outbound``,
+writing are ``test_copy_for_reused_tag`` (KI-11) in ``dv/unit/outbound``,
 and ``release_back_to_back_s95`` and ``_s96`` in
 ``dv/top/test_top_release.py`` (KI-89).
 
@@ -2108,6 +2107,7 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        per read, and not tested. Copies of one completion are outside the
        base specification, and what the block does when the ring, the
        records or the queue then overflow has not been checked.
+<<<<<<< HEAD
    * - KI-125
      - At a 1,024-cycle timeout, a 4 KB write of 16-byte beats with full
        strobes, accepted while 16 or more beats are owed to an earlier write,
@@ -2139,6 +2139,8 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        timeout plus 64 in ``one_beat_piece_reads_dead_device``, and 2,998
        cycles after the AR at a timeout of 3,000 in
        ``test_incr_storm_crossing``).
+=======
+>>>>>>> narrow
 
 Not covered
 -----------
