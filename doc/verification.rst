@@ -2107,28 +2107,7 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        per read, and not tested. Copies of one completion are outside the
        base specification, and what the block does when the ring, the
        records or the queue then overflow has not been checked.
-<<<<<<< HEAD
    * - KI-125
-     - At a 1,024-cycle timeout, a 4 KB write of 16-byte beats with full
-       strobes, accepted while 16 or more beats are owed to an earlier write,
-       reaches its deadline before its last W beat and triggers containment.
-       Every such beat is a chunk of one MWr, which the block takes every
-       other cycle, and the deadline charges both cycles, so the floor
-       argument of the specification (one charged cycle per beat) does not
-       hold for it. ``test_full_narrow_beats_behind_owed_beats``
-       (``dv/unit/outbound``, expected failure) fails this way. On the unit
-       testbench the write alone took its last beat 513 cycles after its AW,
-       23 cycles inside its deadline, and behind 64 owed beats its deadline
-       passed 412 cycles after its AW.
-     - defect
-     - Found by a probe while sparse strobes were mended (DR-75). By the
-       same count a timeout of about 1,300 cycles covers every such write.
-       Pausing every cycle in which the emitter picks or sends a TLP was
-       tried and moved the detection of a refused write of full 16-byte beats past the
-       16-cycle budget of ``trigger_latency_write_deadline``, because those
-       cycles cannot be seen at the top-level ports. The mend is to take a
-       one-run chunk per cycle in the fill buffer and the emitter.
-   * - KI-126
      - The answer planner plans the piece behind one that waited with its
        table answer in hand, or behind a direct load whose first tag has one
        beat, one cycle late. Each such read can put one idle cycle on R.
@@ -2139,8 +2118,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        timeout plus 64 in ``one_beat_piece_reads_dead_device``, and 2,998
        cycles after the AR at a timeout of 3,000 in
        ``test_incr_storm_crossing``).
-=======
->>>>>>> narrow
 
 Not covered
 -----------
