@@ -2118,6 +2118,20 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        timeout plus 64 in ``one_beat_piece_reads_dead_device``, and 2,998
        cycles after the AR at a timeout of 3,000 in
        ``test_incr_storm_crossing``).
+   * - KI-126
+     - A write whose beats form several TLPs each, to a device that stops
+       returning posted credits while a TLP that is not the last of its beat
+       waits, is not caught by its AW deadline, which stays paused. The
+       progress timer of the P queue head in ``lrc_tx_tl`` triggers
+       containment one timeout after the stall instead, so the write's B can
+       leave later than the timeout plus 64 cycles counted from its AW, by up
+       to the cycles its data flowed before the stall.
+     - defect
+     - Found by reasoning while sparse strobes were mended, and not tested.
+       The emitter cannot tell a slow link from withheld credits, and
+       charging those waits made sparse writes expire on a healthy link in
+       ``LRC_FORMAL_CONFIG``. Writes whose beats form one TLP each are charged
+       every wait and expire at their deadline as before.
 
 Not covered
 -----------
