@@ -560,15 +560,16 @@ the deadline one cycle later.
 A W beat forms one MWr per run of enabled bytes, up to 16, and the block
 sends one TLP beat per cycle. A TLP is the last of its beat when no enabled
 byte of the W beat that holds its last DW follows that DW. Every cycle from
-the AW handshake until the block has handed the write's last TLP to
-``lrc_tx_tl`` moves the deadline one cycle later when no W beat is taken in
-it and the TLP on the block's P port is not the last of its beat, or follows
-one that is not. The exception is a cycle in which the P queue refuses a TLP
-that is the last of its beat, which is charged. Every other cycle is
-charged, so a beat that forms one TLP is charged every cycle spent on it,
-and a beat that forms several is charged for one of them. If the block
-still holds the write's data or TLPs three cycles before its deadline, the
-deadline is fixed at that point, and no later cycle counts as a pause.
+the AW handshake up to the one in which the block hands the write's last TLP
+to ``lrc_tx_tl``, that one excluded, moves the deadline one cycle later when
+no W beat is taken in it and the TLP on the block's P port is not the last
+of its beat, or follows one that is not. The exception is a cycle in which
+the P queue refuses a TLP that is the last of its beat, which is charged.
+Every other cycle is charged, so a beat that forms one TLP is charged every
+cycle spent on it, and a beat that forms several is charged for one of
+them. If the block still holds the write's data or TLPs three cycles
+before its deadline, the deadline is fixed at that point, and no later cycle
+counts as a pause.
 
 We pause the waits of the other TLPs of a beat even while the P queue is
 full, because the emitter cannot tell a slow link from withheld credits. In

@@ -795,7 +795,8 @@ reset flop of the offers, met with 33.2 ps between registers and missed by
 7.0 ps from ``drain_q`` to ``rd_tag_valid`` (7 levels). In that run
 ``cpl_ring_read`` had 2.0 ps under its half-cycle budget. The planner did not
 change between the runs. ``lrc_axi_out`` has not been synthesized with
-``rd_next_pieces`` or under its new budgets.
+``rd_next_pieces``, under its new budgets, or with the spare beat and the
+release of one-run chunks in the write path.
 
 .. list-table:: Paths of the second run
    :header-rows: 1

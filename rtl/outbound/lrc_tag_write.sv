@@ -144,8 +144,8 @@ module lrc_tag_write
   // DONE EVENTS AND PARKED TAGS
   // ===========================================================================
   // Done events follow AW order, so the slots wait for them in a queue.
-  // lrc_axi_out sends a ticket only once its W data is in, so with every slot
-  // taken a done event can arrive first, and it waits here for its ticket.
+  // lrc_axi_out sends a ticket only after the done event of its write is
+  // queued, or at its deadline, so a done event waits here for its ticket.
   logic  order_valid;
   slot_t done_slot;
   logic  done_take;
