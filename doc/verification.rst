@@ -2132,6 +2132,26 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        charging those waits made sparse writes expire on a healthy link in
        ``LRC_FORMAL_CONFIG``. Writes whose beats form one TLP each are charged
        every wait and expire at their deadline as before.
+   * - KI-127
+     - The write answer bound of the reference model counts as paused every
+       cycle before the last W handshake in which a beat is offered and not
+       taken, and no cycle after it. The specification pauses only the
+       cycles of split TLPs, including those after the last W handshake. The
+       model's bound is therefore looser than the specification before the
+       last W beat and tighter after it.
+     - verification limit
+     - The emitter's split TLPs cannot be seen at the top-level ports. Every
+       write test passes against the model's bound, and the unit tests of
+       ``dv/unit/outbound`` check the pause against the emitter's own TLPs.
+   * - KI-128
+     - A write ticket now stays in the four-entry ticket queue until its
+       write's last TLP has been handed on, not only until its last W beat.
+       By a count from the RTL, streams of one-beat writes are then held to
+       about one AW every two cycles. Writes of 256 bytes are not limited
+       (``throughput_transmit``).
+     - allowed
+     - Found by reading the code, not measured. No target of the
+       requirements covers writes shorter than 256 bytes.
 
 Not covered
 -----------
