@@ -742,6 +742,24 @@ coverage notes describe.
        bytes, and there is no disable request and no logged error
      - none
      - DR-15, answer bound, configuration
+   * - ``sparse_write_credits_stop``, ``sparse_write_credits_stop_late``
+     - One 4 KB INCR write of 64 beats with WSTRB 0x5555..., W offered in
+       every cycle and BREADY high, at a timeout of 1,024. The device returns
+       posted credits 40 cycles after each MWr, and keeps every credit once
+       those already granted last to about MWr 200 or 900 of the 1,024.
+       B is SLVERR through containment with CAUSE_DEADLINE or CAUSE_FATAL and
+       no other cause, and leaves within the AW handshake plus the timeout
+       plus 64 plus the cycles without WVALID before the last W handshake.
+       The MWrs that left carry the model's bytes. Each prints
+       ``<test>_b_past_timeout``. Expected failures (KI-126)
+     - none
+     - DR-15, answer bound
+   * - ``dense_write_credits_stop``
+     - As above with a 4 KB write of 256 full 16-byte beats, one MWr each,
+       and the credits lasting to about MWr 128. Containment has
+       CAUSE_DEADLINE, and B is SLVERR within the same bound
+     - none
+     - DR-15, answer bound
    * - ``cpl_timeout_readback``, ``timeout_ceiling_disable``,
        ``_ffff0000``, ``_ffffffff``, ``_80000000``, ``_disable_range_1``,
        ``_disable_range_a``
@@ -2125,9 +2143,12 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        progress timer of the P queue head in ``lrc_tx_tl`` triggers
        containment one timeout after the stall instead, so the write's B can
        leave later than the timeout plus 64 cycles counted from its AW, by up
-       to the cycles its data flowed before the stall.
+       to the cycles its data flowed before the stall. At a timeout of 1,024
+       ``make test`` measures the B 272 cycles past the timeout in
+       ``sparse_write_credits_stop`` (stall after 199 MWrs) and 1,103 cycles
+       past it in ``sparse_write_credits_stop_late`` (after 899 MWrs).
      - defect
-     - Found by reasoning while sparse strobes were mended, and not tested.
+     - Found by reasoning while sparse strobes were mended.
        The emitter cannot tell a slow link from withheld credits, and
        charging those waits made sparse writes expire on a healthy link in
        ``LRC_FORMAL_CONFIG``. Writes whose beats form one TLP each are charged

@@ -4,16 +4,17 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
-from cocotb_top_errors import fill
+from cocotb_top_errors import contain_status, fill, release_containment
 from cocotb_top_outbound import (RawWrite, containment_errors, finish, memory_writes, settled_writes,
                                  unprovoked_errors, write_errors)
 from env.link_model import LinkConfig
 from env.ltssm import signal_bit
 from env.tlp import decode, enabled_bytes
-from model.refmodel import (BURST_INCR, OKAY, WriteAnswerModel, WriteTrace, beat_bytes, beat_request_ceiling,
-                            burst_addresses)
+from model.refmodel import (BURST_INCR, OKAY, SLVERR, WriteAnswerModel, WriteTrace, beat_bytes,
+                            beat_request_ceiling, burst_addresses, cycles_between)
 from model.rules import DATA_FIELD, HDR_FIELD
-from tb import CLOCK_PS, MEM_WINDOW, Testbench
+from model.scoreboard import ContainmentChecker
+from tb import CLOCK_PS, MEM_WINDOW, Testbench, measure
 
 SMALLEST_TIMEOUT = 1024
 SPARSE = int("55" * 64, 16)       # byte 0 and byte 2 of every DW
@@ -22,6 +23,7 @@ AREA = 0x2_0000                   # offset in BAR0 of the sparse writes
 RANDOM_AREA = 0x4_0000
 READ_AREA = 0x8_0000
 RANDOM_WRITES = 24
+FULL = (1 << 64) - 1
 
 
 def credits_free_bring_up(dut, seed=1):
@@ -184,6 +186,128 @@ async def sparse_write_256_beats_smallest_timeout(dut):
 async def sparse_write_64_beats_timeout_4096(dut):
     """As the 64-beat write at a timeout of 4,096."""
     await sparse_write(dut, 4096, 6)
+
+
+# POSTED CREDITS THAT STOP
+async def stop_posted_credits(tb, start, stall_at):
+    """Keep every posted credit from the point where the credits already granted run out at MWr stall_at.
+
+    The credits in hand when the device stops returning them still carry
+    one advertisement of MWrs, so the hold starts that many MWrs earlier.
+    """
+    headers = tb.link.config.advertise["P"][0]
+    await tb.wait_for(lambda: len(memory_writes(tb, start)) >= stall_at - headers, 8000,
+                      f"{stall_at - headers} MWrs before the posted credits stop")
+    tb.port.hold_credit.add("P")
+    tb.log.info("posted credits held from MWr %d at %d", len(memory_writes(tb, start)), tb.cycle)
+
+
+def cause_names(tb, status):
+    names = ("FATAL", "MESSAGE", "STORM", "SOFTWARE", "DEADLINE")
+    return [name for name in names if status & tb.reg(f"LRC_CONTAIN_STA_CAUSE_{name}")] or ["none"]
+
+
+async def credits_stop(dut, name, pattern, size, count, stall_at, causes=("DEADLINE", "FATAL")):
+    """One 4 KB write whose posted credits stop for good: SLVERR through containment within timeout + 64.
+
+    The bound leaves out the cycles without WVALID before the last W
+    handshake and those with a B of the write held by the host.
+    """
+    tb = credits_free_bring_up(dut)
+    await tb.bring_up(mps_code=1, timeout_cycles=SMALLEST_TIMEOUT)
+    tb.watch_answers()
+    watch = WWatch(tb)
+    tb.cpu.master.write_if.w_channel.queue_occupancy_limit = -1
+    since = tb.cycle
+    start = len(tb.port.received)
+
+    write = TracedWrite(tb, 1, MEM_WINDOW + AREA, size, 4096 >> size, BURST_INCR, seed=size)
+    sparse_strobes(write, pattern)
+    cocotb.start_soon(stop_posted_credits(tb, start, stall_at))
+    cocotb.start_soon(write.send_address())
+    cocotb.start_soon(write.send_data())
+    result = await tb.within(write.response(), 3 * SMALLEST_TIMEOUT + 4000, "B of the write")
+    await tb.cycles(40)
+
+    # answer time
+    errors = []
+    request = write.request()
+    accepted, answered = request.accept_cycle, request.done_cycle
+    last_w = watch.taken[-1] if len(watch.taken) == write.beats else None
+    if last_w is None:
+        errors.append(f"{len(watch.taken)} W handshakes, expected {write.beats}")
+    quiet = cycles_between(watch.idle, accepted, last_w)
+    held = tb.held.own("write", write.axi_id, accepted, answered)
+    took = answered - accepted - quiet - held
+    measure(tb.log, f"{name}_b_past_timeout", took - SMALLEST_TIMEOUT, "cycles",
+            f"<= {ContainmentChecker.ANSWER_MARGIN}")
+    if took > SMALLEST_TIMEOUT + ContainmentChecker.ANSWER_MARGIN:
+        errors.append(f"B at AW + {answered - accepted} with {quiet} cycles without WVALID and {held} held, "
+                      f"{took} against the bound {SMALLEST_TIMEOUT} + {ContainmentChecker.ANSWER_MARGIN}")
+    if result.resp != SLVERR:
+        errors.append(f"B resp {int(result.resp)}, expected SLVERR")
+
+    # stall and containment
+    tlps = memory_writes(tb, start)
+    stalled = max((cycle for cycle, raw in tb.port.received[start:] if decode(raw).is_mem
+                   and decode(raw).has_data), default=None)
+    disable = next((cycle for cycle, value in tb.disable_log if value and cycle > since), None)
+    status = await contain_status(tb)
+    logged = await tb.read_reg("LRC_VSEC_ERR_STATUS")
+    tb.log.info("AW at %d, %d of %d MWrs at the device, last at AW + %s, last W at AW + %s, disable request at "
+                "AW + %s, B at AW + %d, CONTAIN_STATUS %#x (%s), ERR_STATUS %#x", accepted, len(tlps), count,
+                None if stalled is None else stalled - accepted, None if last_w is None else last_w - accepted,
+                None if disable is None else disable - accepted, answered - accepted, status,
+                " ".join(cause_names(tb, status)), logged)
+    if len(tlps) >= count:
+        errors.append(f"all {count} MWrs reached the device, so the credits never ran out")
+    if disable is None:
+        errors.append("link_disable_req never rose")
+    if not status & tb.reg("LRC_CONTAIN_STA_ACTIVE"):
+        errors.append(f"no containment: CONTAIN_STATUS {status:#x}")
+    if not any(status & tb.reg(f"LRC_CONTAIN_STA_CAUSE_{cause}") for cause in causes):
+        errors.append(f"CONTAIN_STATUS {status:#x} without CAUSE_{' or CAUSE_'.join(causes)}")
+    others = [cause for cause in cause_names(tb, status) if cause in ("MESSAGE", "STORM", "SOFTWARE")]
+    if others:
+        errors.append(f"CONTAIN_STATUS {status:#x} names CAUSE_{others[0]}")
+
+    # bytes that left
+    expected = write.expected()
+    reached = set()
+    for raw in tlps:
+        reached.update(enabled_bytes(raw))
+    errors += write_errors(tb, name, tlps, {address: expected[address] for address in reached if address in expected})
+
+    # release
+    tb.port.return_held_credits()
+    if status & tb.reg("LRC_CONTAIN_STA_ACTIVE"):
+        await release_containment(tb)
+        await tb.link_active(40000)
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def sparse_write_credits_stop(dut):
+    """4 KB in 64 sparse beats at a timeout of 1,024, posted credits stopping after about 200 MWrs."""
+    await credits_stop(dut, "sparse_write_credits_stop", SPARSE, 6, 1024, 200)
+
+
+@cocotb.test()
+async def sparse_write_credits_stop_late(dut):
+    """As the sparse write, with the credits stopping after about 900 MWrs."""
+    await credits_stop(dut, "sparse_write_credits_stop_late", SPARSE, 6, 1024, 900)
+
+
+@cocotb.test()
+async def dense_write_credits_stop(dut):
+    """4 KB in 256 beats of 16 bytes with full strobes, the credits stopping after about 128 MWrs.
+
+    Full 64-byte beats would be merged into 256-byte MWrs that the posted
+    payload FIFO of lrc_tx_tl takes whole, so the B would leave before the
+    stall. Each 16-byte beat forms one MWr, and the 32-entry P queue
+    fills long before the write's last beat.
+    """
+    await credits_stop(dut, "dense_write_credits_stop", FULL, 4, 256, 128, ("DEADLINE",))
 
 
 # RANDOM STROBES
