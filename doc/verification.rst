@@ -2152,7 +2152,10 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        The emitter cannot tell a slow link from withheld credits, and
        charging those waits made sparse writes expire on a healthy link in
        ``LRC_FORMAL_CONFIG``. Writes whose beats form one TLP each are charged
-       every wait and expire at their deadline as before.
+       every wait and expire at their deadline as before
+       (``dense_write_credits_stop``). The mend is a flag from ``lrc_tx_tl``
+       that the head of its P queue waits for posted credits, so that
+       ``lrc_axi_out`` charges the waits of every TLP while it is set.
    * - KI-127
      - The write answer bound of the reference model counts as paused every
        cycle before the last W handshake in which a beat is offered and not
