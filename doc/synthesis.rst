@@ -239,6 +239,12 @@ only``.
      - ``lrc_axi_out``, 1501
      - ``lrc_tx_tl``, 375
      - send stage registers
+   * - ``p_ready``
+     - ``lrc_tx_tl``, 1326
+     - ``lrc_axi_out``, 550
+     - drain register and P queue room in ``lrc_tx_tl`` (429 ps in the full
+       design), then the send stage, the next run and the write enables of
+       the fill buffer and spare beat in ``lrc_axi_out`` (about 950 ps)
    * - ``tlp_ready``
      - ``lrc_dl_tx``, 700
      - ``lrc_tx_tl``, 1176

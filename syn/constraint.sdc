@@ -245,8 +245,14 @@ switch -exact -- $design {
     # The NP TLP is picked among the read, reissue and park registers in about
     # 600 ps, and the head check of lrc_tx_tl needs the rest of the cycle.
     lrc_output_budget np_tlp 1176 $io_min
+    # p_ready takes the send stage, the next run and the fill buffer and
+    # spare beat enables here (about 950 ps), and lrc_tx_tl forms it from its
+    # drain register and queue room in about 430 ps
+    lrc_input_budget p_ready 550 $io_min
   }
   lrc_tx_tl {
+    # the counterpart of the lrc_axi_out budget on p_ready
+    lrc_output_budget p_ready 1326 $io_min
     # the posted TLPs come from the send stage registers of lrc_axi_out
     lrc_input_budget {p_valid p_tlp} $reg_max $io_min
     # the counterpart of the lrc_axi_out budget on np_tlp
