@@ -508,6 +508,10 @@ the present version gives ``lrc_cfg``, ``lrc_err``, ``lrc_regs``,
 that they were laid out from, and the sources of the two ``lrc_dl_rx``
 blocks did not change, so no unit was laid out again.
 
+The two block rows of ``lrc_tx_tl`` are of this version and were printed by
+``LRC_PNR_ONLY=lrc_tx_tl LRC_PNR_CORES=4 make pnr``. The unit level of
+``lrc_tx_tl`` was not reached (KI-2).
+
 Rows without a recovery or removal figure come from runs on earlier
 constraints, in which ``rst_n`` was a false path and had no port delay, so
 the release of the reset was not timed and repair did not buffer for it.
@@ -633,6 +637,38 @@ finished, so the unit level was not run again (KI-84).
      - 17
      - 5.6
      - met
+   * - ``lrc_tx_out_fifo`` (block of ``lrc_tx_tl``)
+     - 18,810
+     - 2,691.2
+     - 42.4
+     - 0.0
+     - 0.0
+     - 24.3
+     - 1,184.3
+     - 51.4
+     - 836.6
+     - 27.1
+     - 0
+     - 0
+     - 26
+     - 6.5
+     - met
+   * - ``lrc_tx_posted_data`` (block of ``lrc_tx_tl``)
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - FAILED (global routing)
 
 "Ports only" means that every failing path starts or ends at a unit port
 and that the register-to-register paths meet setup and hold, as in the
@@ -843,6 +879,30 @@ All runs below used the RTL of this version unless said otherwise.
   (PDN-0006 with the blocks routed up to M7, PDN-0351 with the flow's grids
   for blocks), and once in the clock tree step with the blocks' own grid on
   M5 and a core margin of 2.5 µm (see Clock tree of ``lrc_dl_rx``).
+
+- ``lrc_tx_tl`` (``LRC_PNR_ONLY=lrc_tx_tl LRC_PNR_CORES=4 make pnr``), with
+  the port delays tied to the first and last clock pin of any register:
+  ``lrc_tx_out_fifo`` finished clean, in the table (26 minutes, 6.5 GB).
+  ``lrc_tx_posted_data`` stopped in the clock tree step (DPL-0036, two hold
+  buffers not placed). Its earliest and latest clock pins were those of
+  SRAM macros (288.5 and 562.8 ps at WC, skew 274.4 ps), so every output
+  hold check asked for the insertion of the latest macro, and 514 hold
+  buffers left -176.4 ps on ``write_ready`` with 2,965 endpoints in
+  violation. The port delays have since been tied to flip-flops only
+  (``syn/layout_cts.tcl``), because the registers across a port in the
+  full design are flip-flops. The units laid out before have no macros and
+  pick the same pins as before.
+- ``lrc_tx_tl`` again with the flip-flop references. A first try matched no
+  macro, because it looked up the instances by their escaped names, and
+  stopped the same way. The second ran:
+  ``lrc_tx_out_fifo`` finished with the figures in the table, and
+  ``lrc_tx_posted_data`` passed the clock tree step (references at 256.4 and
+  457.2 ps, 1,373 hold buffers, hold met within the 10 ps margin) but
+  failed global routing with congestion (GRT-0116, 66,819 overflows, M2 and
+  M3 about 54 % used) on a die at 40 % utilization with routing up to M5.
+  After the clock tree its worst setup path was -591.7 ps on
+  ``write_ready``, which follows the ``read`` input through a few gates
+  and gets no time under the half-cycle default on both ports.
 
 In the ``lrc_regs`` runs on earlier sources, setup failed on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``,

@@ -1532,13 +1532,19 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        no negative setup or recovery slack at WC and no negative hold or
        removal slack at BC, with the port delays, ``rst_n`` among them, tied
        to each corner's clock tree. The unit level of ``lrc_dl_rx`` failed
-       (KI-84). ``lrc_tx_tl`` is split into two blocks
-       (``lrc_tx_out_fifo`` and ``lrc_tx_posted_data``) and has not been laid
-       out. The other large units have not been laid out.
+       (KI-84). ``lrc_tx_tl`` is split into two blocks, of which
+       ``lrc_tx_out_fifo`` is laid out clean. ``lrc_tx_posted_data`` failed
+       twice, once in the clock tree step (-176.4 ps of hold on
+       ``write_ready`` with macro clock pins as port references) and once in
+       global routing with congestion (66,819 overflows, after the clock tree
+       -591.7 ps of setup on the ``read`` to ``write_ready`` feed-through),
+       so the unit level was not reached. The other large units have not
+       been laid out.
      - not built
-     - Layout runs one unit at a time beside other work, and the large units
-       wait for the timing of the tag tracker and ``lrc_rx_tl``. Figures and
-       runs are in the layout notes.
+     - Layout runs one unit at a time beside other work. The posted data
+       block needs a port budget for ``write_ready`` (or a registered ready)
+       and a larger die or more routing layers. Figures and runs are in the
+       layout notes.
    * - KI-4
      - ``lrc_tx_tl`` takes 5 cycles, not 2, for a DMA read completion
        (``dma_completion_latency``).
