@@ -500,13 +500,18 @@ Each row was printed by the unit's own ``LRC_PNR_ONLY=<unit> make pnr``, and
 work tree prints the other units as ``FAILED (not run)``. Units that were not
 laid out are left out here.
 
-The rows were laid out from the RTL before the last changes to the tag
-tracker, ``lrc_axi_out``, ``lrc_rx_tl`` and the configuration rules of
-``lrc_pkg``. None of those changes reaches these units. ``make synth`` of
-the present version gives ``lrc_cfg``, ``lrc_err``, ``lrc_regs``,
+The rows of ``lrc_cfg``, ``lrc_regs``, ``lrc_err``, ``lrc_order`` and the
+``lrc_dl_rx`` blocks were laid out from earlier RTL. Since then the tag
+tracker, ``lrc_axi_out``, ``lrc_rx_tl``, ``lrc_ring``, the configuration
+rules of ``lrc_pkg`` and the Max_Payload_Size Supported field of ``lrc_cfg``
+have changed. In the default configuration that field keeps its value, and
+Yosys gives ``lrc_cfg`` the same elaborated design as before. ``make synth``
+of the present version gives ``lrc_cfg``, ``lrc_err``, ``lrc_regs``,
 ``lrc_order`` and ``lrc_dl_rx`` exactly the cells, area and slack of the run
 that they were laid out from, and the sources of the two ``lrc_dl_rx``
-blocks did not change, so no unit was laid out again.
+blocks did not change, so no unit was laid out again. None of these units
+has a memory macro, so tying the port delays to flip-flops only picks the
+same reference pins as their runs did.
 
 The two block rows of ``lrc_tx_tl`` are of this version and were printed by
 ``LRC_PNR_ONLY=lrc_tx_tl LRC_PNR_CORES=4 make pnr``. The unit level of
