@@ -353,10 +353,10 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` on the data of one
-``make ci`` run on a clean clone. 278 runs were counted, and the seven runs
-that are expected failures (``cocotb_outbound_known``, the four
-``test_fixed_storm`` runs and the two ``release_back_to_back`` tests) were
-set aside with their records.
+``make ci`` run on a clean clone, with the exclusions of this version. 303
+runs were counted, and the five runs that are expected failures
+(``cocotb_outbound_known``, the two ``release_back_to_back`` tests and the
+two ``sparse_write_credits_stop`` tests) were set aside with their records.
 
 .. list-table::
    :header-rows: 1
@@ -365,19 +365,21 @@ set aside with their records.
      - Result
      - Target
    * - Line coverage of the RTL
-     - 98.9 % (3,533 of 3,571 lines)
+     - 99.3 % (3,583 of 3,607 lines)
      - at least 90 %
    * - Branch coverage of the RTL
-     - 98.1 % (2,208 of 2,250 branches)
+     - 97.6 % (2,281 of 2,336 branches)
      - at least 90 %
    * - Cover points of the test plan hit by their own test
      - 101 of 101 (60 cover properties, 41 records)
      - all
 
-Eleven rows of ``dv/coverage/exclusions.tsv`` take out 108 source lines, all
-of them constant functions of the CRC and SECDED modules. Every file is at or
+Twenty-three rows of ``dv/coverage/exclusions.tsv`` take out 159 source
+lines, all of them constant functions of the CRC and SECDED modules and
+the configuration rules and size functions of ``lrc_pkg`` and
+``lrc_outbound_pkg``. Every file is at or
 above 90 % of its lines except ``lrc_secded_line.sv`` (4 of 6). The files
 below 90 % of their branches are ``lrc_secded_line.sv`` (12 of 14),
 ``lrc_tag_order_reads.sv`` (11 of 18) and ``lrc_transmit_pkg.sv`` (1 of 2).
-``cp_rand_ido`` is hit 155 times, 102 of them in ``random_traffic`` itself,
-and ``cp_rand_ido_replaced`` 327 times, 102 of them in ``random_traffic``.
+``cp_rand_ido`` is hit 149 times, 78 of them in ``random_traffic`` itself,
+and ``cp_rand_ido_replaced`` 233 times, 105 of them in ``random_traffic``.

@@ -1453,9 +1453,11 @@ The same run on a later tree with the changes took 55.9 minutes: 1.5 for
 ``make lint`` and ``make elab`` side by side, 31.7 for ``make test`` (286
 passed, 3 expected failures), 2.0 for ``make formal`` and 20.5 for
 ``make mutants``. On all eight cores, shared with a ``make synth`` and a
-``make gate`` run, ``.ci/run`` of the present tree took 39.1 minutes, 21.8
-of them for ``make test`` (395 passed, 7 expected failures), and ``make
-mutants`` killed 33 of 34 with mutant 3 waived. An earlier tree took 16.4
+``make gate`` run, ``.ci/run`` of an earlier tree took 39.1 minutes, 21.8
+of them for ``make test`` (395 passed, 7 expected failures). Shared with a
+``make synth`` and a layout run, ``.ci/run`` of the present tree took 16.6
+minutes, 9.6 of them for ``make test`` (444 passed, 5 expected failures),
+and ``make mutants`` killed 33 of 34 with mutant 3 waived. An earlier tree took 16.4
 minutes with a layout run beside it for its first minutes. Neither tree was
 run on two cores.
 
@@ -1501,8 +1503,9 @@ Each line is a missed target, a feature not yet built, or a weakness found by
 a test, a probe or by reasoning. A test that fails stays in the suite as an
 expected failure with the same reason. The expected failures at the time of
 writing are ``test_copy_for_reused_tag`` (KI-11) in ``dv/unit/outbound``,
-and ``release_back_to_back_s95`` and ``_s96`` in
-``dv/top/test_top_release.py`` (KI-89).
+``release_back_to_back_s95`` and ``_s96`` in ``dv/top/test_top_release.py``
+(KI-89), and ``sparse_write_credits_stop`` and ``_late`` in
+``dv/top/test_top_sparse.py`` (KI-126).
 
 The kind of each line is one of these:
 

@@ -105,16 +105,19 @@ top-level tests write to `build/measurements.txt`.
 | Worst read answer past the programmed timeout in four mixed timeout storms | -1 cycle | at most 64 | `timeout_storm_s61` to `s64` (`test_top_timeout.py`) |
 | Worst read answer past the timeout behind a younger 4 KB burst, with and without containment, and behind interleaved 4 KB reads | -2 cycles | at most 64 | `younger_burst_*`, `timeout_storm_interleaved_*` |
 | Worst read answer past the timeout in six random answer stress runs (reads racing their expiry, held completions, RREADY stalls, containment) | -1 cycle | at most 64 | `answer_stress_s101` to `s106` (`test_top_answer.py`) |
-| Worst write answer past the timeout, less the cycles in which the host held its W data back, in the write deadline, posted credit and parked write tests | 32 cycles | at most 64 | `trigger_latency_write_deadline`, `dr15_*`, `write_deadline_*`, `parked_np_write_tags_quarantined` |
+| Worst read answer past the timeout, fifteen back-to-back 16-beat FIXED reads and reads that start with a one-beat piece, to a device that never answers | -2 cycles | at most 64 | `fixed_reads_dead_device`, `one_beat_piece_reads_dead_device` (`test_top_fixed.py`) |
+| Worst write answer past the timeout, less the cycles in which the host held its W data back, in the write deadline, posted credit and parked write tests | 9 cycles | at most 64 | `trigger_latency_write_deadline`, `dr15_*`, `write_deadline_*`, `parked_np_write_tags_quarantined` |
+| 4 KB writes with WSTRB 0x5555... (1,024 one-DW MWrs) and 256 beats of 16 bytes at the smallest timeout (1,024 cycles), healthy device | B OKAY, no containment | B OKAY, no containment | `sparse_write_64_beats_smallest_timeout`, `sparse_write_256_beats_smallest_timeout` (`test_top_sparse.py`) |
+| Write answer past the timeout when the device stops posted credits between the MWrs of a sparse 4 KB write, after 199 and after 899 MWrs | 272 and 1,103 cycles (KI-126) | at most 64 | `sparse_write_credits_stop`, `_late` |
 | Link up to DL_Active, root port and a device that waits for InitFC2 | 20 and 21 cycles | reported | `fc_init2_link_up_to_dl_active` (`test_top_link.py`) |
-| RTL lines and branches covered | 98.9 % and 98.1 %, 101 of 101 cover points | at least 90 % each, every cover point | `make coverage` |
+| RTL lines and branches covered | 99.3 % and 97.6 %, 101 of 101 cover points | at least 90 % each, every cover point | `make coverage` |
 | Mutants | 33 of 34 caught, mutant 3 waived (KI-19) | every one caught, at most two waived | `make mutants` |
-| `make test` (395 tests and 3 expected failures) | 21.8 minutes on eight cores shared with synthesis | | `.ci/run` |
-| `.ci/run` (`make ci`) | 39.1 minutes on eight cores shared with synthesis and a gate-level run | aim of 30 minutes | `.ci/run` |
+| `make test` (444 tests and 5 expected failures) | 9.6 minutes on eight cores shared with synthesis and layout | | `.ci/run` |
+| `.ci/run` (`make ci`) | 16.6 minutes on eight cores shared with synthesis and layout | aim of 30 minutes | `.ci/run` |
 | `.ci/run` (`make ci`) on two cores, an earlier version with 286 tests | 55.9 minutes (lint and elaboration 1.5, `make test` 31.7, formal 2.0, `make mutants` 20.5) | aim of 30 minutes | `.ci/run` under `taskset -c 0,1` |
 
-The expected failures are KI-11 and the two back-to-back release tests of
-KI-89. `make formal` passes in the same run. The two-core run used the two
+The expected failures are KI-11, the two back-to-back release tests of
+KI-89 and the two sparse write tests of KI-126. `make formal` passes in the same run. The two-core run used the two
 cores that `taskset` left it while other builds ran on the other six. Models
 compile through ccache, which `.ci/run` installs when it is missing (KI-86),
 and `doc/verification.rst` gives the run time per step. `make model` results
