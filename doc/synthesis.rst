@@ -83,7 +83,8 @@ and gives each such port a maximum delay, with its reason in a comment. The
 driver's output delay and the receiver's input delay on one net add up to at
 most 1876 ps. Every minimum delay stays at 20 ps. ``lrc_top`` keeps the
 defaults, because its unit ports are internal nets. The splits were taken from
-the unit runs, because the full design has no timing yet. ``make synth``
+the unit runs, and where a unit path runs on into another unit, from the
+full design. ``make synth``
 still marks a unit whose only failures start or end at a port as ``ports
 only``.
 
@@ -306,8 +307,14 @@ The table below gives every unit, the glue and the linked full design of
 this version, at the slow corner, with the speed script and the flop array
 limit of the flow (4,096 bits). The slack is in picoseconds, and times are
 wall-clock minutes on a shared machine, where the runs shared the cores with
-test runs. One ``make synth`` (``LRC_SYNTH_JOBS=4``) of this version
-synthesized every unit and timed the linked full design. The release of the reset is timed in every run: each unit's
+test runs. One ``make synth`` (``LRC_SYNTH_JOBS=3``) of this version
+synthesized every unit and timed the linked full design. After the budget
+of ``p_ready`` was split between ``lrc_tx_tl`` and ``lrc_axi_out`` from
+that run, ``LRC_SYNTH_ONLY="lrc_axi_out lrc_tx_tl lrc_top" make synth``
+synthesized both units again under the new SDC, with the same cells and
+area, and timed the full design again. The table gives the second run.
+Between the two runs only the SDC and a comment in ``lrc_tag_write.sv``
+changed. The release of the reset is timed in every run: each unit's
 recovery checks from its ``rst_n`` port have 950.5 ps or more to spare, and
 the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
 (``u_rst_sync`` to ``u_axi_in``).
@@ -331,7 +338,7 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 0.0
      - 0
      - 513.6
-     - 6
+     - 4
      - met
    * - ``lrc_dl_tx``
      - 135,255
@@ -340,7 +347,7 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 0.0
      - 0
      - 347.1
-     - 13
+     - 6
      - met
    * - ``lrc_tx_tl``
      - 70,106
@@ -349,34 +356,34 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 0.0
      - 0
      - 669.7
-     - 5
+     - 3
      - met
    * - ``lrc_rx_tl``
-     - 295,276
-     - 71,263.7
-     - 15.2
+     - 295,554
+     - 71,099.2
+     - 82.5
      - 0.0
      - 0
-     - 197.7
-     - 44
+     - 227.1
+     - 13
      - met
    * - ``lrc_tag_tracker``
-     - 416,846
-     - 58,329.4
-     - -955.7
-     - -1,817.7
-     - 66
-     - -11.1
-     - 35
-     - missed
-   * - ``lrc_axi_out``
-     - 83,847
-     - 11,374.1
-     - 54.7
+     - 417,603
+     - 58,398.9
+     - 22.4
      - 0.0
      - 0
-     - 360.9
-     - 9
+     - 35.0
+     - 11
+     - met
+   * - ``lrc_axi_out``
+     - 91,766
+     - 12,303.0
+     - 106.3
+     - 0.0
+     - 0
+     - 379.4
+     - 4
      - met
    * - ``lrc_dl_rx``
      - 62,424
@@ -385,7 +392,7 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 0.0
      - 0
      - 978.1
-     - 12
+     - 4
      - met
    * - ``lrc_order``
      - 5,849
@@ -412,7 +419,7 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 0.0
      - 0
      - 1,108.8
-     - 2
+     - 1
      - met
    * - ``lrc_cfg``
      - 5,064
@@ -424,45 +431,41 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 1
      - met
    * - full design (``lrc_top``)
-     - 1,178,303
-     - 229,030.7
-     - -11.2
-     - -600.5
-     - 57
-     - -11.2
+     - 1,187,257
+     - 229,864.7
+     - 35.0
+     - 0.0
+     - 0
+     - 35.0
      - -
-     - missed
+     - met
 
-Ten units meet 1.876 ns with their ports. The tag tracker of this run
-misses by 11.1 ps between registers, from the release lookahead
-(``u_ahead/rel_tag``) into the ``tag_expired`` flags of the tag table (41
-levels), and by 955.7 ps at its ports, from ``rd_take_info`` to
-``rd_tag_valid`` (12 levels). Its offer then compared the room registers
-with the piece count that ``lrc_axi_out`` presents in ``rd_take_info`` in
-the same cycle. In the full design the worst path from the tracker's room
-registers into ``lrc_axi_out`` had 368.4 ps to spare. The tracker has
-changed since this run (see Tag tracker below), and the full design has not
-been timed with the change.
+Every unit meets 1.876 ns with its ports, and so does the full design,
+with 35.0 ps to spare and no failing endpoint. Its worst path runs inside the
+tag tracker, from the release lookahead's list count (``u_ahead/count``)
+into the planner's ``held_pred`` (42 levels). The path from the lookahead's
+release tag into ``tag_expired``, which missed by 11.2 ps in the run before,
+is gone from the list, and the worst path from ``u_ahead/rel_tag`` now ends
+in the busy read flags with 121.6 ps.
 
-The full design misses by 11.2 ps on 57 endpoints, all of them the tracker
-path above. Every path that ends in another unit meets.
+The tracker alone meets with 22.4 ps, at ``cpl_ring_read`` from the expiry
+walk (23 levels), and with 35.0 ps between registers. The first run of this
+version put ``lrc_axi_out`` alone 5.1 ps short at ``p_ready`` (40 endpoints),
+where the spare beat and the early release of one-run chunks had put the
+fill buffer and spare beat enables behind the port. The full design had
+497.8 ps to spare on that path, of which ``lrc_tx_tl`` takes 428.6 ps, so
+the budget was split (see the unit port budgets). Under the split
+``lrc_axi_out`` meets with 106.3 ps, at ``park_expire`` into
+``rd_take_valid``.
 
-The completion ring read, from the table's query hit register in the
-tracker through the planner's ring lines and ``cpl_ring_read`` into the read
-row register and read enables of the ring banks, missed by 232.4 ps on 96
-endpoints in the first ``make synth`` (24 levels). Most of that path was
-load, not logic. The line bits of ``cpl_ring_read`` went straight to the
-read address pins of the 18 register file macros of the odd bank, and the
-planner's last gate, sized by its own unit run for one light load, took
-600.3 ps to drive 22 loads. A NOR2 in ``lrc_rx_tl`` then took 306.4 ps to
-drive the read enables of one macro row. The bank rows are now forced to
-zero without a read, so the port bits load only a few gates. After that
-change every path that ends in ``lrc_rx_tl`` has 197.7 ps or more to spare
-in the full design, and so does the completion ring read, which
-``timing.log`` does not list on its own.
+Every path that ends in ``lrc_rx_tl`` has 227.1 ps or more to spare in the
+full design, the completion ring read among them, which ``timing.log`` does
+not list on its own. The ring's bank rows are forced to zero without a read,
+so the line bits of ``cpl_ring_read`` load only a few gates and not the read
+address pins of the 18 register file macros of a bank.
 
-Earlier versions gave -215.9, -340.3, -458.7 and -2,089.8 ps for the full
-design. The worst path that ends in each unit is listed per submodule in
+Earlier versions gave -11.2, -215.9, -340.3, -458.7 and -2,089.8 ps for
+the full design. The worst path that ends in each unit is listed per submodule in
 ``timing.log`` (lines starting ``lrc_module``).
 
 Unit runs
@@ -604,35 +607,35 @@ bit indices dropped.
      - ``u_issue.stage``
      - ``u_issue.u_out.u_fifo.entries``
    * - ``lrc_rx_tl``
-     - 15.2
-     - 20
-     - ``u_store.u_cpl_queue.ram_head``
-     - ``receive_empty``
+     - 82.5
+     - 7
+     - ``u_store.u_np_queue.front_read``
+     - ``np_head_stamp``
    * - ``lrc_rx_tl`` (register)
-     - 197.7
+     - 227.1
      - 28
      - ``write_rollback``
-     - ``u_posted_ring.g_lines.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/ce_in``
+     - ``u_posted_ring.g_lines.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/addr_in``
    * - ``lrc_tag_tracker``
-     - -955.7
-     - 12
-     - ``rd_take_info`` (port)
-     - ``rd_tag_valid`` (port)
+     - 22.4
+     - 23
+     - ``u_read.u_order/u_expiry/walk_index``
+     - ``cpl_ring_read`` (port)
    * - ``lrc_tag_tracker`` (register)
-     - -11.1
-     - 41
-     - ``u_ahead/rel_tag``
-     - ``u_table/tag_expired``
+     - 35.0
+     - 42
+     - ``u_ahead/count``
+     - ``u_read.u_order/held_pred``
    * - ``lrc_axi_out``
-     - 54.7
-     - 8
-     - ``np_tag_valid`` (port)
+     - 106.3
+     - 11
+     - ``park_expire`` (port)
      - ``rd_take_valid`` (port)
    * - ``lrc_axi_out`` (register)
-     - 360.9
-     - 32
+     - 379.4
+     - 29
      - ``u_write.emit_remaining``
-     - ``u_write.emit_remaining``
+     - ``u_write.run_data``
    * - ``lrc_dl_rx``
      - 175.2
      - 3
@@ -684,15 +687,15 @@ bit indices dropped.
      - ``cfg_settings``
      - ``io_limit_upper``
    * - full design
-     - -11.2
-     - 41
-     - ``u_tag_tracker/u_ahead/rel_tag``
-     - ``u_tag_tracker/u_table/tag_expired``
+     - 35.0
+     - 42
+     - ``u_tag_tracker/u_ahead/count``
+     - ``u_tag_tracker/u_read.u_order/held_pred``
    * - full design (register)
-     - -11.2
-     - 41
-     - ``u_tag_tracker/u_ahead/rel_tag``
-     - ``u_tag_tracker/u_table/tag_expired``
+     - 35.0
+     - 42
+     - ``u_tag_tracker/u_ahead/count``
+     - ``u_tag_tracker/u_read.u_order/held_pred``
 
 Paths that were fixed
 ---------------------
@@ -790,19 +793,22 @@ the per-read reservation of ring space and records, it has these changes:
   ``cpl_ring_read`` moves 50 ps from ``lrc_rx_tl`` to the tracker (see the
   unit port budgets above).
 
-The netlist of the second run, timed again with ``syn/timing.tcl`` under
-the SDC of this version, meets 1.876 ns on every path with 35.0 ps to spare
+In ``make synth`` of this version, with the answer planner's change for
+one-beat pieces as well, the tracker meets with 22.4 ps at ``cpl_ring_read``
+and 35.0 ps between registers (see Results). Before the planner change, the
+netlist of the second run alone, timed again with ``syn/timing.tcl`` under
+the SDC of this version, met 1.876 ns on every path with 35.0 ps to spare
 and no failing endpoint (417,618 cells, 58,388.2 µm²). Its worst path runs
 between registers, from the lookahead's list count (``u_ahead/count``) into
 the planner's ``held_pred`` (42 levels). ``make synth`` itself timed it under
 the half-cycle budget that ``cpl_ring_read`` had before, and reported a miss
-of 11.3 ps at that port alone, from the planner's ``req_slot`` (20 levels). The first run, without the link
-reset flop of the offers, met with 33.2 ps between registers and missed by
+of 11.3 ps at that port alone, from the planner's ``req_slot`` (20
+levels). The first run, without the link reset flop of the offers, met with 33.2 ps between registers and missed by
 7.0 ps from ``drain_q`` to ``rd_tag_valid`` (7 levels). In that run
 ``cpl_ring_read`` had 2.0 ps under its half-cycle budget. The planner did not
-change between the runs. ``lrc_axi_out`` has not been synthesized with
-``rd_next_pieces``, under its new budgets, or with the spare beat and the
-release of one-run chunks in the write path.
+change between the runs. ``make synth`` of this version then synthesized
+``lrc_axi_out`` with ``rd_next_pieces``, the spare beat and the release of
+one-run chunks, under its new budgets (see Results).
 
 .. list-table:: Paths of the second run
    :header-rows: 1
@@ -967,7 +973,7 @@ through the line arithmetic (-135.6 ps, 19 levels). Holding the lines of the
 current tag and reducing the arithmetic to carries took the fields path to
 -7.6 ps. The enable written as one AND, with the walk flags formed without
 ``walk_planner``, took the piece path to +2.5 ps, so the port has little
-margin. The full design has not been timed with this version.
+margin. The full design was not timed with that version.
 
 Cells by module, each without its submodules (417,854 in all):
 
