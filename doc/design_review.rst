@@ -472,7 +472,7 @@ now in the specification, and the test or run that covers it.
        (``cpl_ahead``), two cycles before its earliest release, and resolves
        it into registers a cycle before the release. The two-line ring access
        removes the extra cycle of a first beat over two lines. The tracker
-       still misses the clock alone (KI-29).
+       meets the clock alone and in the full design (``make synth``).
      - ``latency_cpl_to_r``, ``latency_cpl_to_r_split``
        (``dv/top/test_top_dma.py``), 12 cycles, and
        ``test_releases_held_past_lookahead`` (``dv/unit/outbound``)

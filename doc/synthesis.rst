@@ -740,19 +740,22 @@ what became of them:
    * - Tag table query hit through the planner's ring lines and
        ``cpl_ring_read`` into the completion ring read row and enables
      - -232.4 ps, 24 levels (``make synth``, full design)
-     - 197.7 ps or more (``make synth``, full design)
+     - 227.1 ps or more (``make synth``, full design)
      - Bank rows forced to zero without a read, so the port bits no longer
        drive the macro read address pins
    * - ``lrc_tag_tracker`` answer planner and release into the tag table
      - no figure (run not finished)
-     - -534.1 ps register to register
-     - Hierarchy kept in synthesis, multi-bit tag fields in register files.
-       Still missed (KI-29)
+     - +35.0 ps register to register (``make synth``, unit and full design)
+     - Hierarchy kept in synthesis, multi-bit tag fields in register files,
+       the release lookahead, and the offer and release changes of Tag
+       tracker below
    * - ``lrc_tag_tracker`` release lookahead (``u_ahead/rel_tag``) into
        ``tag_expired``
      - -11.1 ps, 41 levels (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``);
        -11.2 ps in the full design
-     - +440.4 ps, 31 levels (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``)
+     - +440.4 ps, 31 levels (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``);
+       the worst path from ``u_ahead/rel_tag`` in the full design has
+       121.6 ps (``make synth``)
      - A tag sent after its timeout checks its own free event instead of
        the free events picked by the sent tag
 

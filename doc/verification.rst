@@ -1645,26 +1645,6 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        7 DWs per TLP the replay induction step gave no answer in 10 minutes.
        The Verilator runs of the same properties, the buffer assertions and
        the unit tests (``test_drain_cut_without_link_reset``) cover the rest.
-   * - KI-29
-     - The full design misses 1.876 ns by 11.2 ps on 57 endpoints
-       (``make synth`` of this version, 1,178,303 cells), all inside
-       ``lrc_tag_tracker`` from the release lookahead (``u_ahead/rel_tag``)
-       into the ``tag_expired`` flags of the tag table (41 levels).
-       ``lrc_tag_tracker`` alone misses by 11.1 ps between registers on the
-       same path, and by 955.7 ps at its ports from ``rd_take_info`` to
-       ``rd_tag_valid`` (12 levels).
-     - target miss
-     - The port miss is the offer of a read's first piece, which compares
-       the ring and record room with the piece count that ``lrc_axi_out``
-       presents from registers. The unit SDC gives that feed-through no time,
-       and in the full design the worst path from the room registers into
-       ``lrc_axi_out`` has 368.4 ps to spare. The budgets of these two ports
-       must still be split between the units for layout. The completion ring
-       read, which missed by 232.4 ps in the run before on this version, now
-       has 197.7 ps or more, because its bank rows are forced to zero without
-       a read. The release lookahead path met with 17.3 ps before the ring
-       and records were reserved per read. This is the fifth full-design run
-       of one version (-232.4, -215.9, -340.3 and -458.7 ps before).
    * - KI-34
      - A fresh TLP of more than two input beats reaches ``link_tx`` one cycle
        later per beat past the second, and ``lrc_dl_tx`` grew by about 35 % in
@@ -1723,10 +1703,10 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - allowed
      - The error is a one-cycle pulse per beat.
    * - KI-45
-     - The slack of the tracker's ring read port (``cpl_ring_read``) against
-       its half-cycle budget is not reported for this version, and an
-       earlier tracker run gave it 2.5 ps. In the full design of this version
-       the path on into ``lrc_rx_tl`` meets with 197.7 ps or more.
+     - The slack of the tracker's ring read port (``cpl_ring_read``) is
+       reported only as the tracker's worst path (22.4 ps against its
+       888 ps budget). In the full design every path that ends in
+       ``lrc_rx_tl`` meets with 227.1 ps or more, the ring read among them.
      - verification limit
      - ``timing.log`` lists the worst paths of each design and submodule, not
        of each port.

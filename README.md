@@ -127,32 +127,32 @@ are in `doc/models.rst`, proofs in `doc/formal.rst` and coverage figures in
 ## Timing and layout
 
 `make synth` of this version synthesized all eleven units and the glue and
-timed the linked full design (1.18 million cells) at the slow corner, with
+timed the linked full design (1.19 million cells) at the slow corner, with
 the release of the synchronized reset timed at every unit's `rst_n` port and
-in the glue. Ten units meet 1.876 ns alone with their ports and their
-recovery checks. The full design misses by 11.2 ps on 57 endpoints, all
-inside `lrc_tag_tracker` from its release lookahead into the tag table
-(KI-29). `lrc_tag_tracker` alone misses by the same path between registers
-and by 955.7 ps at its ports, on the offer of a read's first piece, whose
-port budgets are not yet split between it and `lrc_axi_out` (the full
-design meets there with 368.4 ps to spare). The completion ring read, which
-missed by 232.4 ps in the previous run, meets with 197.7 ps or more. Every
-path across units meets, and the glue's release reaches every unit's `rst_n`
-with 812.1 ps to spare. Port budgets between units moved only where the
-full design showed the room, each with its reason in the SDC. The figures
-are in `doc/synthesis.rst`.
+in the glue. Every unit meets 1.876 ns alone with its ports and its recovery
+checks, and so does the full design, with 35.0 ps to spare and no failing
+endpoint. The worst path runs inside `lrc_tag_tracker`, from its release
+lookahead into the answer planner (42 levels). The glue's release reaches
+every unit's `rst_n` with 812.1 ps to spare. Port budgets between units
+moved only where the full design showed the room, each with its reason in
+the SDC. The figures are in `doc/synthesis.rst`. Synthesis has no wires and
+an ideal clock, and most of the design is not laid out yet.
 
 `make pnr` results are in `doc/layout.rst`. The port delays, `rst_n` among
 them, follow the clock tree of each corner. `lrc_regs`, `lrc_cfg`, `lrc_err`
 and `lrc_order` are laid out clean: every net routed, no router DRC
 violation, no negative setup or recovery slack at WC and no negative hold or
 removal slack at BC at 1.876 ns. They were laid out before the last RTL
-changes, which do not reach them: `make synth` of this version gives their
-netlists the same cells, area and slack as the run they were laid out from.
+changes, which do not change their netlists: `make synth` of this version
+gives them the same cells, area and slack as the run they were laid out
+from. Port delays are now tied to flip-flops only, which picks the same
+reference pins in these units, since they have no memory macro.
 `lrc_dl_rx` goes through the flow's block abstraction, and its two blocks
 are laid out clean on the same terms. Its unit level failed in three earlier
-runs, twice in the power grid and once in the clock tree step (KI-84). `lrc_tx_tl` is split into two blocks, its output FIFO and its posted
-payload store, and has not been laid out. `lrc_dl_tx` is split into blocks,
+runs, twice in the power grid and once in the clock tree step (KI-84).
+`lrc_tx_tl` is split into two blocks. Its output FIFO is laid out clean, and
+its posted payload store failed twice, in the clock tree step and then in
+global routing (KI-2), so its unit level was not reached. `lrc_dl_tx` is split into blocks,
 of which three likely need dies sized for their pins (KI-112), and has not
 been laid out either. The other units have not been laid out. The block is
 laid out unit by unit, and units above about 50,000 cells go through the
@@ -168,11 +168,12 @@ described in `doc/layout.rst`.
 
 ## Release
 
-This version is not release 1.0. In the way are the timing of the tag
-tracker and of the full design (KI-29), the layout of the units not yet laid
-out (KI-2, KI-84, KI-105, KI-112), the idle R cycles between one-beat reads
-whose completions arrive back to back (KI-89) and completion copies from a
-faulty device that no reservation covers (KI-123). The known issues are listed in
+This version is not release 1.0. In the way are the layout of the units
+not yet laid out (KI-2, KI-84, KI-105, KI-112), the idle R cycles between
+one-beat reads whose completions arrive back to back (KI-89), completion
+copies from a faulty device that no reservation covers (KI-123), and sparse
+writes to a device that stops its posted credits, which are answered later
+than the timeout plus 64 cycles (KI-126). The known issues are listed in
 `doc/verification.rst`, each with its kind. The only one that can return wrong
 data to the host is KI-11, a completion that a device sends twice for a tag
 that was since reused, which PCI Express gives a root port no means to tell
