@@ -3,6 +3,7 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from env.axi import LANES
 from env.link_model import LinkConfig
 from env.ltssm import signal_bit
 from env.tlp import decode
@@ -53,6 +54,87 @@ async def throughput_transmit(dut):
     measure(tb.log, "throughput_transmit", rate, "B/cycle", f">= {TARGET}")
     assert rate >= TARGET, f"transmit {rate:.1f} B/cycle"
     tb.check(require_answers=False)
+
+
+# SHORT CPU WRITES
+def short_write_data(index, size):
+    return bytes((index * 29 + byte * 7) & 0xFF for byte in range(size))
+
+
+async def count_idle_offers(tb, idle):
+    """Cycles with AWVALID or WVALID low, which would make the figure the master's and not the design's."""
+    dut = tb.dut
+    while True:
+        await RisingEdge(dut.clk)
+        if not signal_bit(dut.s_axi_awvalid) or not signal_bit(dut.s_axi_wvalid):
+            idle[0] += 1
+
+
+async def short_write_rate(tb, name, size):
+    """Back-to-back CPU writes of size bytes, one AW each, with enough queued to keep AW and W busy."""
+    count = (WARMUP + WINDOW_CYCLES) * LANES // size
+
+    # Lift the master's limit of two queued AWs and two W beats, because a held AW would otherwise stop W too
+    write = tb.cpu.master.write_if
+    write.aw_channel.queue_occupancy_limit = -1
+    write.w_channel.queue_occupancy_limit = -1
+
+    first = len(tb.port.received)
+    first_aw = len(tb.monitor.aw_log)
+    expected = {}
+    for index in range(count):
+        address = MEM64_WINDOW + index * size
+        data = short_write_data(index, size)
+        tb.cpu.master.init_write(address, data, awid=index % 16)
+        expected.update(tb.outbound.expected_write_bytes(address, data, [1] * size))
+
+    # rate over the window
+    await tb.cycles(WARMUP)
+    idle = [0]
+    watch = cocotb.start_soon(count_idle_offers(tb, idle))
+    start_bytes, start_aws = transmit_bytes(tb), len(tb.monitor.aw_log)
+    await tb.cycles(WINDOW_CYCLES)
+    watch.cancel()
+    rate = (transmit_bytes(tb) - start_bytes) / WINDOW_CYCLES
+    aw_rate = (len(tb.monitor.aw_log) - start_aws) / WINDOW_CYCLES
+    measure(tb.log, name, rate, "B/cycle", "report")
+    measure(tb.log, f"{name}_aw", aw_rate, "AW/cycle", "report")
+    errors = []
+    taken = len(tb.monitor.aw_log) - first_aw
+    if idle[0] or taken >= count:
+        errors.append(f"master left AWVALID or WVALID low on {idle[0]} window cycles, {taken} of {count} AWs taken")
+
+    # data and order at the device
+    await tb.within(tb.cpu.master.wait_write(), 200000, "CPU writes answered")
+
+    # A posted write gets its B before its TLP leaves, so the link is waited on as well
+    for _ in range(1000):
+        if sum(1 for _, raw in tb.port.received[first:] if decode(raw).is_mem) >= count:
+            break
+        await tb.cycles(100)
+    tlps = [raw for _, raw in tb.port.received[first:] if decode(raw).is_mem and decode(raw).has_data]
+    errors += tb.outbound.check_write_tlps(tlps, expected)
+    accepted = [tb.outbound.decode(address).address for _, _, address in tb.monitor.aw_log[first_aw:]]
+    if [decode(raw).address for raw in tlps] != accepted:
+        errors.append("CPU writes left in another order than their AW handshakes")
+    errors += tb.final_errors()
+    assert not errors, "\n".join(errors[:12])
+
+
+@cocotb.test()
+async def throughput_transmit_64b(dut):
+    """64-byte CPU writes back to back, 64-bit addresses, over 8,000 cycles (reported)."""
+    tb = Testbench(dut)
+    await tb.bring_up(mps_code=1)
+    await short_write_rate(tb, "throughput_transmit_64b", 64)
+
+
+@cocotb.test()
+async def throughput_transmit_128b(dut):
+    """128-byte CPU writes back to back, 64-bit addresses, over 8,000 cycles (reported)."""
+    tb = Testbench(dut)
+    await tb.bring_up(mps_code=1)
+    await short_write_rate(tb, "throughput_transmit_128b", 128)
 
 
 @cocotb.test()

@@ -6,6 +6,8 @@ KNOWN = {}
 
 TESTS = [
     "throughput_transmit",
+    "throughput_transmit_64b",
+    "throughput_transmit_128b",
     "throughput_receive",
     "throughput_dma_read",
     "error_recovery",
