@@ -2170,20 +2170,19 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        write test passes against the model's bound, and the unit tests of
        ``dv/unit/outbound`` check the pause against the emitter's own TLPs.
    * - KI-128
-     - A write ticket now stays in the four-entry ticket queue until its
-       write's last TLP has been handed on, not only until its last W beat.
-       A count from the RTL puts streams of one-beat writes at about one AW
-       every two cycles. ``make test`` measures 14.3 B per cycle at 0.22 AW
-       per cycle in ``throughput_transmit_64b`` and 28.8 B per cycle at
-       0.23 AW per cycle in ``throughput_transmit_128b``. The same two tests
-       give the same figures on the version before the ticket change, so
-       this version is not slower for short writes. Writes of 256 bytes are
-       not limited (``throughput_transmit``).
+     - Back-to-back writes of one 64-byte beat are taken at one AW every two
+       cycles at most, because a write ticket stays in the four-entry ticket
+       queue until its write's TLPs have been handed on. ``make test``
+       measures 14.3 B per cycle (0.22 AW per cycle) in
+       ``throughput_transmit_64b`` and 28.8 B per cycle in
+       ``throughput_transmit_128b``, where the posted header credits of the
+       link model (127 headers, returned after 1 us) hold the rate. With
+       credits returned after 64 cycles the same tests gave 0.50 AW per cycle
+       on both this version and the one before the ticket change (a run
+       outside ``make test``).
      - allowed
-     - Both short write figures are held by the posted header credits of
-       the link model (127 headers, returned after 1 us), not by the ticket
-       queue, so these tests do not reach the rate counted from the RTL. No
-       target of the requirements covers writes shorter than 256 bytes.
+     - No target of the requirements covers writes shorter than 256 bytes,
+       and writes of 256 bytes are not limited (``throughput_transmit``).
 
 Not covered
 -----------
