@@ -1294,7 +1294,20 @@ writes them to ``build/measurements.txt``. Every environment self-test passes.
      - 20 and 21 cycles
      - at most 256
    * - ``answer_stress_s101_past_timeout`` to ``s106``
-     - -1, -6, -16, -6, -3 and -2 cycles
+     - -1, -4, -16, -6, -3 and -4 cycles
+     - at most 64
+   * - ``fixed_reads_dead_device_r_past_timeout``,
+       ``one_beat_piece_reads_dead_device_r_past_timeout``
+     - -5 and -2 cycles
+     - at most 64
+   * - ``write_deadline_4k_smallest_timeout_b_past_timeout``
+     - -48 cycles
+     - at most 64
+   * - ``sparse_write_credits_stop_b_past_timeout``, ``_late_b_past_timeout``
+     - 272 and 1,103 cycles (KI-126)
+     - at most 64
+   * - ``dense_write_credits_stop_b_past_timeout``
+     - -383 cycles
      - at most 64
    * - ``error_recovery_transmit_lost``, ``_duplicated``, ``_out_of_order``,
        ``_unexpected``, and the same for receive
@@ -1339,9 +1352,9 @@ outstanding at the trigger.
      - -10
      - 7
    * - Posted progress timer
-     - -1
-     - -14
-     - 2
+     - -2
+     - -16
+     - 1
    * - Timeout storm, 40 answers held on R
      - -5
      - -19
