@@ -1008,8 +1008,14 @@ watch failed the test only at its end. The cells linked are the sum of the
      - Cells linked
      - ``reset_known``
      - ``smoke``
+   * - Version with the spare ring line, the sparse write pause and the
+       answer planner's one-beat pieces (the present one)
+     - 1,187,257
+     - passed in 217 cycles
+     - failed in cycle 1,541, unknown ``s_axi_rvalid`` in the first MMIO
+       read (KI-129)
    * - Version with the configuration rules, the reservation per read and
-       the gated completion ring rows (the present one)
+       the gated completion ring rows
      - 1,178,303
      - passed in 217 cycles
      - passed in 1,740 cycles
@@ -1030,6 +1036,11 @@ watch failed the test only at its end. The cells linked are the sum of the
 
 ``python dv/gate/gate_runner.py --rtl`` passed both tests on the RTL in
 Verilator, ``reset_known`` in 217 cycles and ``smoke`` in 1,740 cycles.
+
+In the present version the link came up in cycle 104, the registers were
+set by cycle 284 and the enumeration matched by cycle 1,452, as before. The
+MMIO write was answered, and ``s_axi_rvalid`` went unknown during the read
+that follows it (KI-129).
 
 The two passing ``smoke`` runs went alike. The link came up in cycle 104 and
 the registers were set by cycle 284. The enumeration through ECAM matched the

@@ -2123,7 +2123,8 @@ No other line is a known corruption of host data or a hang of an AXI channel.
    * - KI-122
      - The unit netlists of this version have not been run through the reset
        check alone (``LRC_GATE_UNIT=<unit> make gate``). The linked full
-       design passed ``make gate``.
+       design passed the reset check of ``make gate`` (KI-129 for its smoke
+       test).
      - not built
      - The unit checks of an earlier version are in the layout notes. The
        full-design run took 27 minutes beside a CI run, and the unit runs did
@@ -2196,6 +2197,22 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - allowed
      - No target of the requirements covers writes shorter than 256 bytes,
        and writes of 256 bytes are not limited (``throughput_transmit``).
+   * - KI-129
+     - ``make gate`` fails its smoke test on the netlists of this version:
+       ``s_axi_rvalid`` is unknown in cycle 1,541, in the first MMIO read.
+       The reset check passes in cycle 217.
+     - defect
+     - Found by ``make gate`` and traced by reading the RTL, not yet confirmed
+       in a waveform. Once the current piece of a read has its table answer
+       and no look tag, the answer planner asks the table for the link of its
+       tag (``link_to``), also when no next piece is taken. For the last piece
+       of a read that link has never been written, and ``next_tag`` of
+       ``lrc_tag_order`` has no reset, so in a four-state simulation the
+       asked tag is unknown and so is the compare behind ``fields_valid``. In
+       silicon the link holds a stale tag, and the planner must be right for
+       any value of it. The mend is to ask for a link only when the next
+       piece is taken, and otherwise for a tag that never matches the current
+       one.
 
 Not covered
 -----------

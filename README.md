@@ -158,13 +158,13 @@ been laid out either. The other units have not been laid out. The block is
 laid out unit by unit, and units above about 50,000 cells go through the
 block abstraction.
 
-`make gate` passed on the netlists of the `make synth` run of this version
-(1,178,303 cells). Its reset check shows every control output known after
-reset, in cycle 217. Its smoke test enumerates the endpoint through ECAM,
-writes and reads 64 bytes of MMIO and has the device send one DMA write and
-one MSI, with every control output known on every cycle, in 1,740 cycles.
-The unit netlists of this version were not checked alone. The runs are
-described in `doc/layout.rst`.
+`make gate` on the netlists of the `make synth` run of this version
+(1,187,257 cells) passes its reset check, with every control output known
+after reset in cycle 217, and fails its smoke test: `s_axi_rvalid` goes
+unknown in cycle 1,541, in the first MMIO read after the enumeration
+(KI-129). The answer planner asks the tag table for a link that was never
+written, and the link flops have no reset. The unit netlists of this version
+were not checked alone. The runs are described in `doc/layout.rst`.
 
 ## Release
 
@@ -173,7 +173,8 @@ not yet laid out (KI-2, KI-84, KI-105, KI-112), the idle R cycles between
 one-beat reads whose completions arrive back to back (KI-89), completion
 copies from a faulty device that no reservation covers (KI-123), and sparse
 writes to a device that stops its posted credits, which are answered later
-than the timeout plus 64 cycles (KI-126). The known issues are listed in
+than the timeout plus 64 cycles (KI-126), and the unknown RVALID of the
+gate-level smoke test (KI-129). The known issues are listed in
 `doc/verification.rst`, each with its kind. The only one that can return wrong
 data to the host is KI-11, a completion that a device sends twice for a tag
 that was since reused, which PCI Express gives a root port no means to tell
