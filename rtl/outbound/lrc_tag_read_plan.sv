@@ -216,18 +216,22 @@ module lrc_tag_read_plan
   logic                       cur_waited;  // the current piece had its answer and did not move
   logic                       ahead;
   logic                       follow;
+  logic                       link_written;  // the next piece is taken, so the link holds its tag
   logic                       asked_next;
 
   assign load_likely = !req_valid || (last_beat && req.answer != ANSWER_TAGS) ||
                        (cur_valid && ((req_waiting && offer_hint) || (last_beat && (tag_active || fields_valid))));
   assign ahead = tag_active ? (!held_pending || cur_asked) : (cur_asked && !cur_waited);
   assign follow = cur_valid ? (ahead && !look_valid) : (piece_index != '0);
+  assign link_written = cur_valid ? next_taken : (piece_index < busy_taken);
 
   always_comb begin
     if (load_likely) begin
       query_tag = offer_first_tag;
     end else if (follow) begin
-      query_tag = link_to;
+      // A link that was never written is not asked for, so that its flops
+      // need no reset. The inverted tag never matches the current one.
+      query_tag = link_written ? link_to : ~cur_tag;
     end else if (!cur_valid) begin
       query_tag = busy_first_tag;
     end else if (ahead) begin
