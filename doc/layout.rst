@@ -1010,7 +1010,7 @@ watch failed the test only at its end. The cells linked are the sum of the
      - ``smoke``
    * - Version with the spare ring line, the sparse write pause and the
        answer planner's one-beat pieces (the present one)
-     - 1,187,257
+     - 1,187,280
      - passed in 217 cycles
      - failed in cycle 1,541, unknown ``s_axi_rvalid`` in the first MMIO
        read (KI-129)

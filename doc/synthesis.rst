@@ -312,9 +312,11 @@ synthesized every unit and timed the linked full design. After the budget
 of ``p_ready`` was split between ``lrc_tx_tl`` and ``lrc_axi_out`` from
 that run, ``LRC_SYNTH_ONLY="lrc_axi_out lrc_tx_tl lrc_top" make synth``
 synthesized both units again under the new SDC, with the same cells and
-area, and timed the full design again. The table gives the second run.
-Between the two runs only the SDC and a comment in ``lrc_tag_write.sv``
-changed. The release of the reset is timed in every run: each unit's
+area, and timed the full design again. The answer planner was then changed
+to ask for a link only when the next piece is taken (the gate-level notes
+give the reason), and ``LRC_SYNTH_ONLY="lrc_tag_tracker lrc_top" make
+synth`` synthesized the tracker again and timed the full design. The table
+gives the last run, which is of the present sources. The release of the reset is timed in every run: each unit's
 recovery checks from its ``rst_n`` port have 950.5 ps or more to spare, and
 the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
 (``u_rst_sync`` to ``u_axi_in``).
@@ -368,13 +370,13 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 13
      - met
    * - ``lrc_tag_tracker``
-     - 417,603
-     - 58,398.9
-     - 22.4
+     - 417,626
+     - 58,390.4
+     - 35.0
      - 0.0
      - 0
      - 35.0
-     - 11
+     - 12
      - met
    * - ``lrc_axi_out``
      - 91,766
@@ -431,8 +433,8 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 1
      - met
    * - full design (``lrc_top``)
-     - 1,187,257
-     - 229,864.7
+     - 1,187,280
+     - 229,854.7
      - 35.0
      - 0.0
      - 0
@@ -446,11 +448,12 @@ tag tracker, from the release lookahead's list count (``u_ahead/count``)
 into the planner's ``held_pred`` (42 levels). The path from the lookahead's
 release tag into ``tag_expired``, which missed by 11.2 ps in the run before,
 is gone from the list, and the worst path from ``u_ahead/rel_tag`` now ends
-in the busy read flags with 121.6 ps.
+in the busy read flags with 109.6 ps.
 
-The tracker alone meets with 22.4 ps, at ``cpl_ring_read`` from the expiry
-walk (23 levels), and with 35.0 ps between registers. The first run of this
-version put ``lrc_axi_out`` alone 5.1 ps short at ``p_ready`` (40 endpoints),
+The tracker alone meets with 35.0 ps between registers, and its ring read
+port ``cpl_ring_read`` has 39.8 ps, from the table's query hit register (21
+levels). Before the link change it had 22.4 ps, from the expiry walk. The
+first run of this version put ``lrc_axi_out`` alone 5.1 ps short at ``p_ready`` (40 endpoints),
 where the spare beat and the early release of one-run chunks had put the
 fill buffer and spare beat enables behind the port. The full design had
 497.8 ps to spare on that path, of which ``lrc_tx_tl`` takes 428.6 ps, so
@@ -617,10 +620,10 @@ bit indices dropped.
      - ``write_rollback``
      - ``u_posted_ring.g_lines.g_bank.u_ram.g_macros.g_row.g_column.g_256x256.u_macro/addr_in``
    * - ``lrc_tag_tracker``
-     - 22.4
-     - 23
-     - ``u_read.u_order/u_expiry/walk_index``
-     - ``cpl_ring_read`` (port)
+     - 35.0
+     - 42
+     - ``u_ahead/count``
+     - ``u_read.u_order/held_pred``
    * - ``lrc_tag_tracker`` (register)
      - 35.0
      - 42
@@ -755,7 +758,7 @@ what became of them:
        -11.2 ps in the full design
      - +440.4 ps, 31 levels (``LRC_SYNTH_ONLY=lrc_tag_tracker make synth``);
        the worst path from ``u_ahead/rel_tag`` in the full design has
-       121.6 ps (``make synth``)
+       109.6 ps (``make synth``)
      - A tag sent after its timeout checks its own free event instead of
        the free events picked by the sent tag
 
@@ -796,9 +799,9 @@ the per-read reservation of ring space and records, it has these changes:
   ``cpl_ring_read`` moves 50 ps from ``lrc_rx_tl`` to the tracker (see the
   unit port budgets above).
 
-In ``make synth`` of this version, with the answer planner's change for
-one-beat pieces as well, the tracker meets with 22.4 ps at ``cpl_ring_read``
-and 35.0 ps between registers (see Results). Before the planner change, the
+In ``make synth`` of this version, with the answer planner's changes for
+one-beat pieces and unwritten links as well, the tracker meets with 35.0 ps
+between registers and 39.8 ps at ``cpl_ring_read`` (see Results). Before the planner change, the
 netlist of the second run alone, timed again with ``syn/timing.tcl`` under
 the SDC of this version, met 1.876 ns on every path with 35.0 ps to spare
 and no failing endpoint (417,618 cells, 58,388.2 µm²). Its worst path runs

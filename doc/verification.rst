@@ -1730,7 +1730,7 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - The error is a one-cycle pulse per beat.
    * - KI-45
      - The slack of the tracker's ring read port (``cpl_ring_read``) is
-       reported only as the tracker's worst path (22.4 ps against its
+       reported only among the tracker's worst paths (39.8 ps against its
        888 ps budget). In the full design every path that ends in
        ``lrc_rx_tl`` meets with 227.1 ps or more, the ring read among them.
      - verification limit

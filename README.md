@@ -159,7 +159,7 @@ laid out unit by unit, and units above about 50,000 cells go through the
 block abstraction.
 
 `make gate` on the netlists of the `make synth` run of this version
-(1,187,257 cells) passes its reset check, with every control output known
+(1,187,280 cells) passes its reset check, with every control output known
 after reset in cycle 217, and fails its smoke test: `s_axi_rvalid` goes
 unknown in cycle 1,541, in the first MMIO read after the enumeration
 (KI-129). The answer planner asks the tag table for a link that was never
