@@ -1481,8 +1481,9 @@ passed, 3 expected failures), 2.0 for ``make formal`` and 20.5 for
 ``make mutants``. On all eight cores, shared with a ``make synth`` and a
 ``make gate`` run, ``.ci/run`` of an earlier tree took 39.1 minutes, 21.8
 of them for ``make test`` (395 passed, 7 expected failures). Shared with a
-``make synth`` and a layout run, ``.ci/run`` of the present tree took 16.6
-minutes, 9.6 of them for ``make test`` (444 passed, 5 expected failures),
+``make synth`` and a ``make gate`` run, ``.ci/run`` of the present tree took
+18.2 minutes, 10.3 of them for ``make test`` (446 passed, 5 expected
+failures),
 and ``make mutants`` killed 33 of 34 with mutant 3 waived. An earlier tree took 16.4
 minutes with a layout run beside it for its first minutes. Neither tree was
 run on two cores.

@@ -112,8 +112,8 @@ top-level tests write to `build/measurements.txt`.
 | Link up to DL_Active, root port and a device that waits for InitFC2 | 20 and 21 cycles | reported | `fc_init2_link_up_to_dl_active` (`test_top_link.py`) |
 | RTL lines and branches covered | 99.3 % and 97.6 %, 101 of 101 cover points | at least 90 % each, every cover point | `make coverage` |
 | Mutants | 33 of 34 caught, mutant 3 waived (KI-19) | every one caught, at most two waived | `make mutants` |
-| `make test` (444 tests and 5 expected failures) | 9.6 minutes on eight cores shared with synthesis and layout | | `.ci/run` |
-| `.ci/run` (`make ci`) | 16.6 minutes on eight cores shared with synthesis and layout | aim of 30 minutes | `.ci/run` |
+| `make test` (446 tests and 5 expected failures) | 10.3 minutes on eight cores shared with synthesis and a gate-level run | | `.ci/run` |
+| `.ci/run` (`make ci`) | 18.2 minutes on eight cores shared with synthesis and a gate-level run | aim of 30 minutes | `.ci/run` |
 | `.ci/run` (`make ci`) on two cores, an earlier version with 286 tests | 55.9 minutes (lint and elaboration 1.5, `make test` 31.7, formal 2.0, `make mutants` 20.5) | aim of 30 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The expected failures are KI-11, the two back-to-back release tests of
