@@ -1013,7 +1013,7 @@ watch failed the test only at its end. The cells linked are the sum of the
      - 1,187,280
      - passed in 217 cycles
      - failed in cycle 1,541, unknown ``s_axi_rvalid`` in the first MMIO
-       read (KI-129)
+       read (KI-129), before and after the planner's link change
    * - Version with the configuration rules, the reservation per read and
        the gated completion ring rows
      - 1,178,303
@@ -1040,7 +1040,10 @@ Verilator, ``reset_known`` in 217 cycles and ``smoke`` in 1,740 cycles.
 In the present version the link came up in cycle 104, the registers were
 set by cycle 284 and the enumeration matched by cycle 1,452, as before. The
 MMIO write was answered, and ``s_axi_rvalid`` went unknown during the read
-that follows it (KI-129).
+that follows it (KI-129). The answer planner then stopped asking the tag
+table for links that were never written, and the tag tracker was
+synthesized again (``LRC_SYNTH_ONLY="lrc_tag_tracker lrc_top" make synth``).
+``make gate`` on those netlists failed in the same cycle on the same output.
 
 The two passing ``smoke`` runs went alike. The link came up in cycle 104 and
 the registers were set by cycle 284. The enumeration through ECAM matched the

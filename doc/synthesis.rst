@@ -313,8 +313,8 @@ of ``p_ready`` was split between ``lrc_tx_tl`` and ``lrc_axi_out`` from
 that run, ``LRC_SYNTH_ONLY="lrc_axi_out lrc_tx_tl lrc_top" make synth``
 synthesized both units again under the new SDC, with the same cells and
 area, and timed the full design again. The answer planner was then changed
-to ask for a link only when the next piece is taken (the gate-level notes
-give the reason), and ``LRC_SYNTH_ONLY="lrc_tag_tracker lrc_top" make
+to ask for a link only when the next piece is taken (see the gate-level
+runs in the layout notes), and ``LRC_SYNTH_ONLY="lrc_tag_tracker lrc_top" make
 synth`` synthesized the tracker again and timed the full design. The table
 gives the last run, which is of the present sources. The release of the reset is timed in every run: each unit's
 recovery checks from its ``rst_n`` port have 950.5 ps or more to spare, and

@@ -2203,17 +2203,14 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        ``s_axi_rvalid`` is unknown in cycle 1,541, in the first MMIO read.
        The reset check passes in cycle 217.
      - defect
-     - Found by ``make gate`` and traced by reading the RTL, not yet confirmed
-       in a waveform. Once the current piece of a read has its table answer
-       and no look tag, the answer planner asks the table for the link of its
-       tag (``link_to``), also when no next piece is taken. For the last piece
-       of a read that link has never been written, and ``next_tag`` of
-       ``lrc_tag_order`` has no reset, so in a four-state simulation the
-       asked tag is unknown and so is the compare behind ``fields_valid``. In
-       silicon the link holds a stale tag, and the planner must be right for
-       any value of it. The mend is to ask for a link only when the next
-       piece is taken, and otherwise for a tag that never matches the current
-       one.
+     - Found by ``make gate``, and not traced. The answer planner asked the
+       tag table for the link of a read's last tag, which is never written
+       and whose flops have no reset, and it now asks for a link only when
+       the next piece is taken. ``make gate`` on the tracker synthesized
+       again with that change failed the same way in the same cycle, so the
+       unknown comes from elsewhere. A waveform of the smoke test on the
+       netlists is the next step. The RTL tests in Verilator start from
+       random values and cannot show it.
 
 Not covered
 -----------

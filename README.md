@@ -162,8 +162,9 @@ block abstraction.
 (1,187,280 cells) passes its reset check, with every control output known
 after reset in cycle 217, and fails its smoke test: `s_axi_rvalid` goes
 unknown in cycle 1,541, in the first MMIO read after the enumeration
-(KI-129). The answer planner asks the tag table for a link that was never
-written, and the link flops have no reset. The unit netlists of this version
+(KI-129), before and after a change that stopped the answer planner from
+reading links that were never written. The cause is not yet traced. The unit
+netlists of this version
 were not checked alone. The runs are described in `doc/layout.rst`.
 
 ## Release
