@@ -164,8 +164,7 @@ after reset in cycle 217, and fails its smoke test: `s_axi_rvalid` goes
 unknown in cycle 1,541, in the first MMIO read after the enumeration
 (KI-129), before and after a change that stopped the answer planner from
 reading links that were never written. The cause is not yet traced. The unit
-netlists of this version
-were not checked alone. The runs are described in `doc/layout.rst`.
+netlists of this version were not checked alone. The runs are described in `doc/layout.rst`.
 
 ## Release
 
