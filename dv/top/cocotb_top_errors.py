@@ -552,6 +552,11 @@ class WChannel:
                 self.idle.append(cycle)
             elif signal_bit(dut.s_axi_wready):
                 self.taken.append(cycle)
+            else:
+                self.refused(cycle)
+
+    def refused(self, cycle):
+        """A beat offered and not taken, which this monitor does not count."""
 
     def quiet_since(self):
         return max(self.taken[-1:] + self.idle[-1:], default=0)

@@ -1,20 +1,17 @@
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
-from cocotb.utils import get_sim_time
 
-from cocotb_top_errors import contain_status, fill, release_containment
+from cocotb_top_errors import WChannel, contain_status, fill, release_containment
 from cocotb_top_outbound import (RawWrite, containment_errors, finish, memory_writes, settled_writes,
                                  unprovoked_errors, write_errors)
 from env.link_model import LinkConfig
-from env.ltssm import signal_bit
 from env.tlp import decode, enabled_bytes
 from model.refmodel import (BURST_INCR, OKAY, SLVERR, WriteAnswerModel, WriteTrace, beat_bytes,
                             beat_request_ceiling, burst_addresses, cycles_between)
 from model.rules import DATA_FIELD, HDR_FIELD
 from model.scoreboard import ContainmentChecker
-from tb import CLOCK_PS, MEM_WINDOW, Testbench, measure
+from tb import MEM_WINDOW, Testbench, measure
 
 SMALLEST_TIMEOUT = 1024
 SPARSE = int("55" * 64, 16)       # byte 0 and byte 2 of every DW
@@ -38,7 +35,7 @@ def sparse_strobes(write, pattern):
 
 
 # W CHANNEL
-class WWatch:
+class WWatch(WChannel):
     """Edges of the W handshakes, of the cycles with WVALID low and of those with a beat held back.
 
     A held beat counts only while the device has posted credits to give, as
@@ -46,12 +43,9 @@ class WWatch:
     """
 
     def __init__(self, tb):
-        self.tb = tb
-        self.taken = []
-        self.idle = []
         self.held = []
         self.starved = 0
-        cocotb.start_soon(self._run())
+        super().__init__(tb)
 
     def credits_out(self):
         link = self.tb.link
@@ -59,19 +53,11 @@ class WWatch:
         received = link.fc_received["P"]
         return (allocated[0] - received[0]) % HDR_FIELD == 0 or (allocated[1] - received[1]) % DATA_FIELD < 4
 
-    async def _run(self):
-        dut = self.tb.dut
-        while True:
-            await RisingEdge(dut.clk)
-            cycle = int(get_sim_time("ps")) // CLOCK_PS
-            if not signal_bit(dut.s_axi_wvalid):
-                self.idle.append(cycle)
-            elif signal_bit(dut.s_axi_wready):
-                self.taken.append(cycle)
-            elif self.credits_out():
-                self.starved += 1
-            else:
-                self.held.append(cycle)
+    def refused(self, cycle):
+        if self.credits_out():
+            self.starved += 1
+        else:
+            self.held.append(cycle)
 
 
 # WRITE CHECKS
