@@ -5,7 +5,7 @@ cd "$(dirname "$0")/.."
 
 units=(lrc_regs lrc_cfg lrc_err lrc_order lrc_dl_rx lrc_axi_in lrc_dl_tx
   lrc_tx_tl lrc_rx_tl lrc_tag_tracker lrc_axi_out)
-limit=${LRC_PNR_TIMEOUT:-10800}
+limit=${LRC_PNR_TIMEOUT:-14400}  # per run of the flow
 root=$(pwd)
 work="$root/build/pnr"
 mkdir -p "$work"
@@ -22,24 +22,104 @@ orfs() {
   shift 3
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$home" \
     LRC_ROOT="$root" LRC_SOURCES="$sources" LRC_UNIT="$design" LRC_BLOCKS="$blocks" \
-    LRC_BLOCK_HOME="$home/blocks" NUM_CORES="${LRC_PNR_CORES:-4}" "$@"
+    LRC_BLOCK_HOME="$home/blocks" NUM_CORES="${LRC_PNR_CORES:-$(nproc)}" "$@"
 }
 
 setting() {
   orfs "$1" "$2" "$3" -s "print-$4" | sed -n "s/^$4: *//p"
 }
 
+# FLOORPLAN FROM THE NETLIST
+# A design without a fixed die in syn/layout.mk takes a core at 40 %
+# utilization, unless its ports need more die edge than that core gives. Pins
+# sit on M4 and M5 two tracks apart, about 10 per um of die edge, so such a
+# design gets a square die sized for its port bits with 15 % to spare, in
+# whole rows (0.27 um). The port bits and the area come from the flow's own
+# synthesis of the design (1_2_yosys.v and synth_stat.txt).
+die_side() {
+  local design=$1 home=$2 blocks=$3 results reports margin
+  results=$(setting "$design" "$home" "$blocks" RESULTS_DIR)
+  reports=$(setting "$design" "$home" "$blocks" REPORTS_DIR)
+  margin=$(setting "$design" "$home" "$blocks" CORE_MARGIN)
+  python3 - "$design" "$results/1_2_yosys.v" "$reports/synth_stat.txt" "${margin:-1.0}" <<'PY'
+import math, re, sys
+design, netlist, stat, margin = sys.argv[1], sys.argv[2], sys.argv[3], float(sys.argv[4])
+bits, inside = 0, False
+with open(netlist) as lines:
+    for line in lines:
+        if re.match(r"module \\?%s\(" % re.escape(design), line):
+            inside = True
+        elif inside and line.startswith("endmodule"):
+            break
+        elif inside:
+            port = re.match(r"\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?\S+;", line)
+            if port:
+                bits += abs(int(port[2]) - int(port[3])) + 1 if port[2] else 1
+area = None
+for line in open(stat):
+    found = re.search(r"Chip area for (?:top module|module '\\%s')[^:]*: *([0-9.]+)" % re.escape(design), line)
+    if found:
+        area = float(found[1])
+if bits == 0 or area is None:
+    sys.exit("pnr: no port bits or no area of %s in its synthesis" % design)
+row = 0.27
+from_pins = math.ceil(bits * 1.15 / 40 / row) * row
+from_area = math.sqrt(area / 0.40) + 2 * margin
+print("%d %.1f %s" % (bits, area, "%.2f" % from_pins if from_pins > from_area else "-"))
+PY
+}
+
+# One run of the flow, with its own time limit. The die is fixed after the
+# flow's synthesis where the ports need it.
+flow_run() {
+  local design=$1 home=$2 blocks=$3 target=$4 sizes side
+  timeout -k 60 "$limit" bash -c 'orfs "$@"' orfs "$design" "$home" "$blocks" synth || return $?
+  sizes=$(die_side "$design" "$home" "$blocks") || return $?
+  echo "$sizes" >"$home/die.txt"
+  side=${sizes##* }
+  echo "pnr: $design, $(cut -d' ' -f1 <<<"$sizes") port bits, die ${side/-/from utilization}"
+  if [ "$side" = - ]; then
+    timeout -k 60 "$limit" bash -c 'orfs "$@"' orfs "$design" "$home" "$blocks" "$target"
+  else
+    timeout -k 60 "$limit" bash -c 'orfs "$@"' orfs "$design" "$home" "$blocks" "$target" \
+      LRC_DIE_SIDE="$side"
+  fi
+}
+
 # A large unit first lays out each of its blocks (syn/layout.mk) and writes
-# their abstracts, then places and routes its own logic around them
+# their abstracts, then places and routes its own logic around them. Every
+# block runs even when one before it failed, and the unit's own level runs
+# only once all of them are routed.
 layout() {
-  local design=$1 dir=$2 blocks=$3 block
+  local design=$1 dir=$2 blocks=$3 block code failed=""
   for block in $blocks; do
     echo "pnr: block $block"
-    orfs "$block" "$dir/blocks/$block" "" generate_abstract
-    echo "status routed" >"$dir/blocks/$block/result.txt"
+    mkdir -p "$dir/blocks/$block"
+    code=0
+    flow_run "$block" "$dir/blocks/$block" "" generate_abstract \
+      >"$dir/blocks/$block/pnr.log" 2>&1 || code=$?
+    result "$code" "$dir/blocks/$block" "$block" >"$dir/blocks/$block/result.txt"
+    [ $code = 0 ] || failed="$failed $block"
   done
+  if [ -n "$failed" ]; then
+    echo "pnr: unit level of $design not run, blocks not routed:$failed"
+    return 3
+  fi
   echo "pnr: unit $design"
-  orfs "$design" "$dir" "$blocks" finish
+  flow_run "$design" "$dir" "$blocks" finish
+}
+
+# status line of a run from its exit code
+result() {
+  local code=$1 dir=$2 name=$3 step
+  case $code in
+    0) echo "status routed" ;;
+    124 | 137) echo "status timed out after $limit s" ;;
+    *)
+      step=$(find "$dir" -path "*/logs/asap7/$name/*" -name '*.log' -printf '%T@ %f\n' | sort -n |
+        tail -1 | cut -d' ' -f2)
+      echo "status flow stopped in ${step:-synthesis}, see ${dir#"$work"/}/pnr.log" ;;
+  esac
 }
 
 # DRY RUN
@@ -96,7 +176,7 @@ unit_lists() {
 }
 
 # UNITS
-export -f orfs layout
+export -f orfs
 export root sources
 status=0
 # LRC_PNR_TABLE=1 lays out nothing and prints the table of the last runs
@@ -117,21 +197,13 @@ for design in $selected; do
   mkdir -p "$dir"
   echo "pnr: $design" >&2
   code=0
-  timeout -k 60 "$limit" bash -c 'set -e; layout "$@"' layout "$design" "$dir" "$blocks" \
-    >"$dir/pnr.log" 2>&1 || code=$?
-  case $code in
-    0) echo "status routed" ;;
-    124 | 137) echo "status timed out after $limit s" ;;
-    *)
-      step=$(find "$dir" -path '*/logs/*' -name '*.log' -printf '%T@ %f\n' | sort -n | tail -1 | cut -d' ' -f2)
-      echo "status flow stopped in ${step:-synthesis}, see $design/pnr.log" ;;
-  esac >"$dir/result.txt"
+  layout "$design" "$dir" "$blocks" >"$dir/pnr.log" 2>&1 || code=$?
+  if [ $code = 3 ]; then
+    echo "status not run, a block was not routed"
+  else
+    result "$code" "$dir" "$design"
+  fi >"$dir/result.txt"
   echo "blocks $blocks" >>"$dir/result.txt"
-  # a block that was started and not finished shares the unit's status
-  for block in $blocks; do
-    [ ! -d "$dir/blocks/$block" ] || [ -f "$dir/blocks/$block/result.txt" ] ||
-      head -1 "$dir/result.txt" >"$dir/blocks/$block/result.txt"
-  done
 done
 [ "${LRC_PNR_DRY_RUN:-0}" = 0 ] || exit $status
 

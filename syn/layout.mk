@@ -2,7 +2,8 @@
 # Most units have more ports than a core at 40 % utilization has room for on
 # its edge (pins two tracks apart on M4 and M5, about 10 per um of die edge).
 # Those get a square die sized for their pins with about 15 % to spare, and a
-# core 1.08 um inside it.
+# core 1.08 um inside it. The four below are fixed here; for any other unit
+# or block scripts/pnr.sh sizes the die from its synthesized netlist.
 ifneq ($(filter lrc_regs,$(LRC_UNIT)),)
 export DIE_AREA           = 0 0 129.6 129.6
 export CORE_AREA          = 1.08 1.08 128.52 128.52
@@ -12,9 +13,18 @@ export CORE_AREA          = 1.08 1.08 98.28 98.28
 else ifneq ($(filter lrc_cfg,$(LRC_UNIT)),)
 export DIE_AREA           = 0 0 70.2 70.2
 export CORE_AREA          = 1.08 1.08 69.12 69.12
+else ifneq ($(LRC_DIE_SIDE),)
+# Sized by scripts/pnr.sh from the port bits of the flow's synthesis, where
+# they need more die edge than a core at 40 % utilization gives
+export DIE_AREA           = 0 0 $(LRC_DIE_SIDE) $(LRC_DIE_SIDE)
+export CORE_AREA          = $(lrc_core_inset) $(lrc_core_inset) \
+                            $(shell awk "BEGIN { print $(LRC_DIE_SIDE) - $(lrc_core_inset) }") \
+                            $(shell awk "BEGIN { print $(LRC_DIE_SIDE) - $(lrc_core_inset) }")
 else
 export CORE_UTILIZATION   = 40
 endif
+# A unit with blocks keeps room for its core ring (see BLOCKS)
+lrc_core_inset = $(if $(LRC_BLOCKS),2.7,1.08)
 export PLACE_DENSITY      = 0.50
 
 # TIMING REPAIR
