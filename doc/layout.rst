@@ -117,6 +117,17 @@ die edge. A unit that would not fit gets a square die sized for its pins with
 about 15 % to spare, and a core 1.08 µm inside it. The others keep a core
 utilization of 40 %.
 
+The dies of the four small units below are fixed in ``syn/layout.mk``. For
+every other unit and block, ``scripts/pnr.sh`` runs the flow's synthesis
+first and reads the port bits of the design from ``1_2_yosys.v`` and its
+area from ``synth_stat.txt``. Where the ports need more die edge than a core
+at 40 % gives (port bits × 1.15 / 40 µm of side against the square root of
+the area over 0.40 plus the core margin), the design gets a square die of
+that side in whole rows of 0.27 µm (``LRC_DIE_SIDE``), with the core 1.08 µm
+inside it, or 2.7 µm for a unit with blocks. ``die.txt`` in the work folder
+gives the port bits, the area and the side, or ``-`` where the utilization
+sets the die.
+
 .. list-table::
    :header-rows: 1
 
@@ -451,7 +462,7 @@ Running
    * - Command
      - What runs
    * - ``make pnr``
-     - Every unit, one at a time, with four cores. Prints the table below and
+     - Every unit, one at a time, with every core of the machine. Prints the table below and
        fails unless every unit is laid out clean.
    * - ``LRC_PNR_ONLY="lrc_cfg lrc_err" make pnr``
      - Only the named units. The table still covers every unit and reports
@@ -460,9 +471,9 @@ Running
      - Resumes each run after its last finished step, for a change that
        touches only later steps of the flow.
    * - ``LRC_PNR_TIMEOUT=14400 make pnr``
-     - A limit of four hours per unit (three hours by default).
-   * - ``LRC_PNR_CORES=8 make pnr``
-     - Eight cores per run.
+     - A limit of four hours per run of the flow (a block or the unit level), which is the default.
+   * - ``LRC_PNR_CORES=4 make pnr``
+     - Four cores per run.
    * - ``LRC_PNR_ONLY=lrc_dl_rx LRC_PNR_DRY_RUN=1 make pnr``
      - No layout. Prints the settings and flow steps of the unit and its
        blocks and checks the abstract files between them.
@@ -479,8 +490,10 @@ reset input reports ``reset_port none`` and passes without them. A name in
 ``LRC_PNR_ONLY`` that is not a unit stops ``make pnr``.
 
 A two-level unit is followed in the table by a row for each block, read from
-``build/pnr/<unit>/blocks/<block>``. A block that was started and not
-finished takes the unit's status, and one that was not started is
+``build/pnr/<unit>/blocks/<block>``, with its own ``pnr.log``. Every block
+of a unit is laid out even when one before it failed, and the unit level
+runs only once all of them are routed. Otherwise the unit's row is
+``FAILED (not run, a block was not routed)``. A block that was not started is
 ``FAILED (not run)``. The unit's row counts each block instance as one cell
 with the area of the block's die, and its run time and memory include the
 block runs.
