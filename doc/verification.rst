@@ -229,6 +229,83 @@ coverage notes describe.
        order, device writes intact, throughput against clean
      - ``cp_nak_sent``, ``cp_nak_received``
      - error recovery target
+   * - ``posted_stream_link_stalls_256b``, ``posted_stream_link_stalls_64b``
+       (``dv/top/test_top_boundaries.py``)
+     - 1,200 CPU writes of 256 bytes or 3,000 of 64 bytes with 64-bit
+       addresses, AW and W offered in every cycle, device ACKs and credits
+       back after 40 cycles. ``link_tx_ready`` is held low from a fixed seed
+       for 1 to 6 cycles or for 150 to 300 cycles, which backs the W path up
+       until WREADY falls. While the block holds 2 KB or more of taken W data
+       that has not reached the device, every cycle with ``link_tx_ready``
+       high must carry a beat. Every MWr against the reference model and in
+       AW order, no logged error
+     - none
+     - throughput target, transmit posted data at full
+   * - ``posted_stream_replay_link_stalls``
+     - As the 256-byte stream with 700 writes and every 61st TLP rejected once
+       by the device, so that NAKs and replays meet the stalls. Bytes and AW
+       order as above. Idle ready cycles are reported only, because a replay
+       restart idles the link and no figure limits that
+     - none
+     - replay protocol under backpressure
+   * - ``receive_line_rate_64b``
+     - 1,500 device writes of 64 bytes with 64-bit addresses queued at once
+       and sent at line rate, the host always ready. The device must never
+       wait for posted credit. Every write once at the host with its bytes,
+       and once the traffic drains the device sees the advertised 127/2044
+       posted and 127/16 non-posted credits free again
+     - none
+     - flow control, receive rate
+   * - ``receive_queue_full_small_writes``
+     - 2,400 device writes of 4 to 64 bytes with 32-bit and 64-bit headers
+       mixed, at line rate, against a host that holds AW, W and B in turn for
+       250 to 450 cycles and drops AWREADY and WREADY at random. At the end of
+       every AW hold the device must be out of posted credit with at least the
+       127 advertised headers inside the block. Every write once, in arrival
+       order, with its bytes, no logged error, and the credits free again as
+       above
+     - none
+     - flow control, receive header queues at full
+   * - ``ordering_behind_late_b_sweep``
+     - 63 cases of a 64-byte device write followed back to back by an MSI,
+       the completion of a CPU read, an INTx change and a device read of the
+       written bytes, with W held 0, 2 or 7 cycles after the write's AW and
+       its B late by every delay from 0 to 20 cycles. The MSI AW, the first R
+       beat, the INTx change and the AR must each follow the write's B, and
+       the read must return the written bytes
+     - none
+     - ordering
+   * - ``disable_request_cut_points``
+     - Six software triggers in mid-traffic at different phases, with CPU
+       writes on ``link_tx`` and on ``link_rx`` a device write or read every
+       third cycle and the completions of twelve held CPU reads. After the
+       rise of ``link_disable_req`` no TLP may start on ``link_tx`` past the
+       24th cycle with ``link_tx_ready`` high, and no TLP ending on
+       ``link_rx`` more than 2 cycles after the rise may write to AXI, issue
+       an AXI read or complete a CPU read with OKAY. Release and retrain
+       between rounds
+     - none
+     - link control
+   * - ``bus_master_enable_boundary``
+     - A device write or read every cycle while the Command register clears
+       and sets Bus Master Enable three times. A TLP ending more than 20
+       cycles after a change must follow the new value and one ending more
+       than 20 cycles before it the old value. A refused read gets a UR
+       completion and a taken one its data, and only Unsupported Request is
+       logged
+     - none
+     - interface, where requests meet
+   * - ``msi_window_boundary``
+     - MSI_LIMIT_LO widened by 4 KB and narrowed again four times each, at
+       four phases of a stream that alternates plain device writes with
+       writes to the added 4 KB, with B 60 cycles late. A write handled as
+       MSI is the one whose AW waits for the B of the write before it. A
+       write ending after the register write completes must get the class of
+       the new window and one ending 16 or more cycles before it that of the
+       old window in the reference model, and every write reaches the host
+       once with its data
+     - none
+     - interface, where requests meet
    * - ``r_rate_interleaved_completions``
      - After a 60-byte read, three 4 KB reads on IDs 0 to 2 answered in
        64-byte completions taken in turn, with RREADY high. R from the first
@@ -1172,6 +1249,36 @@ Each measurement prints one line ``MEASURE <name> <value> <unit> target
        ``release_held_at_containment``, ``release_held_at_link_down``,
        ``surprise_down_mid_traffic``, ``dr15_aw_deadline_w_refused``,
        ``trigger_latency_write_deadline``
+   * - ``posted_stream_link_stalls_256b_bubbles``, ``_64b_bubbles``
+     - 0
+     - ``posted_stream_link_stalls_256b``, ``_64b``, ready cycles without a
+       beat while 2 KB or more is held
+   * - ``posted_stream_link_stalls_<size>_per_ready_cycle``,
+       ``posted_stream_replay_link_stalls_bubbles``, ``_per_ready_cycle``
+     - reported
+     - the same tests, payload bytes per cycle with ``link_tx_ready`` high
+   * - ``receive_line_rate_64b_starved``
+     - 0
+     - ``receive_line_rate_64b``, cycles the device waited for credit
+   * - ``receive_line_rate_64b``
+     - reported, against the line rate of 43.0 B per cycle
+     - ``receive_line_rate_64b``
+   * - ``receive_queue_full_small_writes_inside``
+     - at least 127 TLPs
+     - ``receive_queue_full_small_writes``, fewest posted TLPs inside the
+       block at the end of an AW hold
+   * - ``disable_request_last_tx_start``
+     - at most 24 ready cycles
+     - ``disable_request_cut_points``, latest TLP start after the rise
+   * - ``disable_request_last_rx_effect``
+     - at most 2 cycles
+     - ``disable_request_cut_points``, latest end of a TLP that took effect,
+       from the rise
+   * - ``bus_master_enable_switch``, ``msi_window_switch``
+     - reported, within the windows of the interface
+     - ``bus_master_enable_boundary``, ``msi_window_boundary``, earliest TLP
+       end from the register write at which every later TLP follows the new
+       value
    * - ``error_recovery_<direction>_lost``, ``_duplicated``,
        ``_out_of_order``, ``_unexpected``
      - 0 TLPs
@@ -1378,6 +1485,47 @@ because requests time out early by their own length and the answer pipeline,
 and a timeout is reported at expiry whatever answers are queued ahead of it.
 With answers held on R, the first SLVERR waits for them, which the answer
 bound allows.
+
+The tests of ``dv/top/test_top_boundaries.py`` have not yet been through a
+``make ci`` run. We ran them alone with
+``.venv/bin/python -m pytest -q -n 2 dv/top/test_top_boundaries.py`` on two
+workers, where all nine passed in 66 s and gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+     - Target
+   * - ``posted_stream_link_stalls_256b_bubbles``, ``_64b_bubbles``
+     - 0 and 0 cycles
+     - 0
+   * - ``posted_stream_link_stalls_256b_per_ready_cycle``, ``_64b_per_ready_cycle``
+     - 56.7 and 35.9 B per cycle
+     - reported
+   * - ``posted_stream_replay_link_stalls_bubbles``, ``_per_ready_cycle``
+     - 124 cycles over 11 NAKs, 45.9 B per cycle
+     - reported
+   * - ``receive_line_rate_64b``, ``_starved``
+     - 42.7 B per cycle, 0 cycles
+     - reported, 0
+   * - ``receive_queue_full_small_writes_inside``
+     - 133 TLPs
+     - at least 127
+   * - ``disable_request_last_tx_start``
+     - 5 ready cycles
+     - at most 24
+   * - ``disable_request_last_rx_effect``
+     - -14 cycles
+     - at most 2
+   * - ``bus_master_enable_switch``, ``msi_window_switch``
+     - -4 and -5 cycles
+     - reported
+
+The 64-byte stream keeps a beat on the link in every ready cycle, but about
+half of the beats that end a TLP carry no start of the next one, so it moves 35.9 B per
+ready cycle against 46.5 B for packed beats. No figure of the specification
+covers it, and ``throughput_transmit_64b`` reports the same limit.
 
 The tests that fail against the design stay in the suite, marked as expected
 failures with their reason, and are listed with the known issues.
@@ -2222,3 +2370,8 @@ Not covered
   because the root port NAKs at once and the device's replay is short. The
   root port's NAK of a bad replay copy is tested.
 - Slow LTSSM delays are used only in ``containment_slow_ltssm``.
+- The rate at which the manager port issues short posted writes has no
+  figure. A probe that sent 1,500 device writes of 4 or of 12 bytes at line
+  rate with the host always ready saw one AW in about every second cycle, and
+  the device waited for posted credit in about two thirds of the cycles. No
+  test checks that rate.
