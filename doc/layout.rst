@@ -125,8 +125,11 @@ at 40 % gives (port bits × 1.15 / 40 µm of side against the square root of
 the area over 0.40 plus the core margin), the design gets a square die of
 that side in whole rows of 0.27 µm (``LRC_DIE_SIDE``), with the core 1.08 µm
 inside it, or 2.7 µm for a unit with blocks. ``die.txt`` in the work folder
-gives the port bits, the area and the side, or ``-`` where the utilization
-sets the die.
+gives the port bits, the area, the cell count and the side, or ``-`` where
+the utilization sets the die. A design of more than 60,000 cells
+(``LRC_PNR_MAX_CELLS``) is not laid out and its row fails, because one run
+takes about 0.3 GB per 1,000 cells and a larger one would exhaust a machine
+of 24 GB.
 
 .. list-table::
    :header-rows: 1

@@ -6,6 +6,9 @@ cd "$(dirname "$0")/.."
 units=(lrc_regs lrc_cfg lrc_err lrc_order lrc_dl_rx lrc_axi_in lrc_dl_tx
   lrc_tx_tl lrc_rx_tl lrc_tag_tracker lrc_axi_out)
 limit=${LRC_PNR_TIMEOUT:-14400}  # per run of the flow
+# Layout memory grows by about 0.3 GB per 1,000 cells, so a larger design
+# would exhaust a machine of 24 GB and is refused after its synthesis
+max_cells=${LRC_PNR_MAX_CELLS:-60000}
 root=$(pwd)
 work="$root/build/pnr"
 mkdir -p "$work"
@@ -35,7 +38,8 @@ setting() {
 # sit on M4 and M5 two tracks apart, about 10 per um of die edge, so such a
 # design gets a square die sized for its port bits with 15 % to spare, in
 # whole rows (0.27 um). The port bits and the area come from the flow's own
-# synthesis of the design (1_2_yosys.v and synth_stat.txt).
+# synthesis of the design (1_2_yosys.v and synth_stat.txt), which also gives
+# the cell count.
 die_side() {
   local design=$1 home=$2 blocks=$3 results reports margin
   results=$(setting "$design" "$home" "$blocks" RESULTS_DIR)
@@ -56,16 +60,20 @@ with open(netlist) as lines:
             if port:
                 bits += abs(int(port[2]) - int(port[3])) + 1 if port[2] else 1
 area = None
+cells = None
 for line in open(stat):
+    count = re.match(r"\s*(\d+)\s+\S+\s+cells$", line)
+    if count:
+        cells = int(count[1])
     found = re.search(r"Chip area for (?:top module|module '\\%s')[^:]*: *([0-9.]+)" % re.escape(design), line)
     if found:
         area = float(found[1])
-if bits == 0 or area is None:
-    sys.exit("pnr: no port bits or no area of %s in its synthesis" % design)
+if bits == 0 or area is None or cells is None:
+    sys.exit("pnr: no port bits, area or cell count of %s in its synthesis" % design)
 row = 0.27
 from_pins = math.ceil(bits * 1.15 / 40 / row) * row
 from_area = math.sqrt(area / 0.40) + 2 * margin
-print("%d %.1f %s" % (bits, area, "%.2f" % from_pins if from_pins > from_area else "-"))
+print("%d %.1f %d %s" % (bits, area, cells, "%.2f" % from_pins if from_pins > from_area else "-"))
 PY
 }
 
@@ -77,7 +85,12 @@ flow_run() {
   sizes=$(die_side "$design" "$home" "$blocks") || return $?
   echo "$sizes" >"$home/die.txt"
   side=${sizes##* }
-  echo "pnr: $design, $(cut -d' ' -f1 <<<"$sizes") port bits, die ${side/-/from utilization}"
+  cells=$(cut -d' ' -f3 <<<"$sizes")
+  echo "pnr: $design, $(cut -d' ' -f1 <<<"$sizes") port bits, $cells cells, die ${side/-/from utilization}"
+  if [ "$cells" -gt "$max_cells" ]; then
+    echo "pnr: $design has $cells cells, more than one run of the flow takes ($max_cells)"
+    return 4
+  fi
   if [ "$side" = - ]; then
     timeout -k 60 "$limit" bash -c 'orfs "$@"' orfs "$design" "$home" "$blocks" "$target"
   else
@@ -115,6 +128,7 @@ result() {
   case $code in
     0) echo "status routed" ;;
     124 | 137) echo "status timed out after $limit s" ;;
+    4) echo "status not run, $(cut -d' ' -f3 "$dir/die.txt") cells is more than one run takes ($max_cells)" ;;
     *)
       step=$(find "$dir" -path "*/logs/asap7/$name/*" -name '*.log' -printf '%T@ %f\n' | sort -n |
         tail -1 | cut -d' ' -f2)
