@@ -6,12 +6,11 @@ module lrc_rx_header
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  settings_t                            settings,
-    input  logic                                 flush,
-    input  logic                                 link_reset,
-    // from the decode stage
-    input  logic                                 beat_valid,
-    input  beat_t                                beat_data,
-    input  segment_t   [SEGMENTS-1:0]            segment,
+    input  drain_t                               drain,
+    // from the decode stage, registered here
+    input  logic                                 rx_valid,
+    input  beat_t                                rx_data,
+    input  segment_t   [SEGMENTS-1:0]            rx_segment,
     input  cpl_match_t [         2:0]            cpl_match,
     // credits allocated
     input  logic       [         7:0]            p_hdr_alloc,
@@ -19,12 +18,49 @@ module lrc_rx_header
     input  logic       [         7:0]            np_hdr_alloc,
     input  logic       [        11:0]            np_data_alloc,
     // registered for the commit stage
+    output logic                                 beat_valid,     // a beat in the check stage
     output logic                                 check_valid,
     output beat_t                                check_data,
     output decoded_t   [SEGMENTS-1:0]            decoded,
     output ring_plan_t [         1:0][RINGS-1:0] plan,           // carry kept, carry refused
     output logic                                 ctx_valid
 );
+
+  // ===========================================================================
+  // INPUT REGISTERS
+  // ===========================================================================
+  // The decode stage register, drain and settings are all taken here, so that
+  // the check stage runs a whole cycle from registers. Drain and settings
+  // repeat the unit's own input registers.
+  // verilator lint_off UNUSEDSIGNAL
+  // the checks read a part of the settings, and containment comes through drain
+  settings_t                settings_q;
+  drain_t                   drain_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                     flush;
+  logic                     link_reset;
+  beat_t                    beat_data;
+  segment_t  [SEGMENTS-1:0] segment;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q    <= '0;
+      settings_q <= '0;
+      beat_valid <= 1'b0;
+    end else begin
+      drain_q    <= drain;
+      settings_q <= settings;
+      beat_valid <= rx_valid && !drain_q.link_reset;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_data <= rx_data;
+    segment   <= rx_segment;
+  end
+
+  assign flush      = drain_q.drain || drain_q.link_reset;
+  assign link_reset = drain_q.link_reset;
 
   // ===========================================================================
   // CARRIED TLP HEADER
@@ -61,7 +97,7 @@ module lrc_rx_header
     assign new_hdr = normalize(hdr_decode(segment[seg].hdr_wire));
 
     lrc_rx_check u_check (
-        .settings(settings),
+        .settings(settings_q),
         .hdr     (new_hdr),
         .check   (new_check)
     );

@@ -1,4 +1,4 @@
-// Receive decode stage: registers the split beat with its headers and feeds the ECRC lanes.
+// Receive decode stage: splits the beat, gathers its headers and feeds the ECRC lanes.
 module lrc_rx_parse
   import lrc_pkg::*;
   import lrc_receive_pkg::*;
@@ -12,9 +12,7 @@ module lrc_rx_parse
     input  rx_stream_t                 rx_stream,
     // verilator lint_on UNUSEDSIGNAL
     input  rx_verdict_t                rx_verdict,
-    // the beat, registered, for the commit stage
-    output logic                       beat_valid,
-    output beat_t                      beat_data,
+    // the split beat, registered at the input of the check stage
     output segment_t    [SEGMENTS-1:0] segment,
     // ECRC lane results, CRC_LATENCY cycles after a TLP's last beat
     output logic        [   LANES-1:0] ecrc_valid,
@@ -116,32 +114,23 @@ module lrc_rx_parse
   end
 
   // ===========================================================================
-  // STAGE REGISTER
+  // SEGMENTS OUT
   // ===========================================================================
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_valid <= 1'b0;
-    end else begin
-      beat_valid <= rx_valid && !flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    beat_data <= rx_stream.data;
+  always_comb begin
     for (int seg = 0; seg < SEGMENTS; seg++) begin
-      segment[seg].present <= seg_present[seg];
-      segment[seg].hdr_event <= seg_hdr_event[seg];
-      segment[seg].short_tlp <= seg_short[seg];
-      segment[seg].stop <= seg_stop[seg];
-      segment[seg].verdict <= seg_verdict[seg];
-      segment[seg].first_pos <= seg_first[seg];
-      segment[seg].count <= seg_count[seg];
-      segment[seg].offset <= seg_offset[seg];
-      segment[seg].lane <= seg_lane[seg];
-      segment[seg].lookup_slot <= seg_slot[seg];
-      segment[seg].hdr_wire <= seg_hdr[seg];
+      segment[seg].present = seg_present[seg];
+      segment[seg].hdr_event = seg_hdr_event[seg];
+      segment[seg].short_tlp = seg_short[seg];
+      segment[seg].stop = seg_stop[seg];
+      segment[seg].verdict = seg_verdict[seg];
+      segment[seg].first_pos = seg_first[seg];
+      segment[seg].count = seg_count[seg];
+      segment[seg].offset = seg_offset[seg];
+      segment[seg].lane = seg_lane[seg];
+      segment[seg].lookup_slot = seg_slot[seg];
+      segment[seg].hdr_wire = seg_hdr[seg];
       if (!hdr_is_4dw(seg_hdr[seg][0][7:0])) begin
-        segment[seg].hdr_wire[127:96] <= '0;
+        segment[seg].hdr_wire[127:96] = '0;
       end
     end
   end
@@ -156,7 +145,6 @@ module lrc_rx_parse
     logic [15:0] in_mask;
     logic        in_first;
     logic        in_last;
-    logic [31:0] crc;
 
     always_comb begin
       in_valid = 1'b0;
@@ -179,9 +167,7 @@ module lrc_rx_parse
       end
     end
 
-    lrc_crc32_lane #(
-        .ECRC(1'b1)
-    ) u_lane (
+    lrc_rx_ecrc u_lane (
         .clk       (clk),
         .rst_n     (rst_n),
         .in_valid  (in_valid),
@@ -189,13 +175,10 @@ module lrc_rx_parse
         .in_dw_mask(in_mask),
         .in_first  (in_first),
         .in_last   (in_last),
-        .in_seq    ('0),
         .in_abandon(flush),
         .out_valid (ecrc_valid[lane]),
-        .out_crc   (crc)
+        .out_good  (ecrc_good[lane])
     );
-
-    assign ecrc_good[lane] = crc == ECRC_RESIDUE;
   end
 
   // ===========================================================================

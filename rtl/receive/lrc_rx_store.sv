@@ -10,18 +10,14 @@ module lrc_rx_store
     // the assertions also sample the reset synchronously
     input  logic                            rst_n,
     // verilator lint_on SYNCASYNCNET
-    // verilator lint_off UNUSEDSIGNAL
-    // only the own ID and the MSI window are used here
     input  settings_t                       settings,
-    // containment is handled through drain
     input  drain_t                          drain,
-    // verilator lint_on UNUSEDSIGNAL
     // events of TLPs that ended with a good verdict, and completion pushes
     input  logic                            beat_valid,
     input  event_t           [ARRIVALS-1:0] event_next,
     input  logic             [         1:0] cpl_push,
     input  cpl_entry_t                      cpl_push_data       [2],
-    // ECRC lane results
+    // ECRC lane results, registered here
     input  logic             [   LANES-1:0] ecrc_valid,
     input  logic             [   LANES-1:0] ecrc_good,
     // class queue heads to lrc_order
@@ -81,8 +77,39 @@ module lrc_rx_store
   localparam int unsigned RING_POS_BITS = $clog2(RING_DWS_POSTED) + 1;
   localparam int unsigned GRANULE_BITS = 12;
 
+  // ===========================================================================
+  // INPUT REGISTERS
+  // ===========================================================================
+  // Drain, settings and the ECRC results are registered here and not in the
+  // unit, so that no input of the store reaches one of its outputs without a
+  // register. The ECRC results are taken one stage after the commit.
+  // verilator lint_off UNUSEDSIGNAL
+  // only the own ID and the MSI window are used here
+  settings_t        settings_q;
+  // containment is handled through drain
+  drain_t           drain_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [LANES-1:0] lane_valid;
+  logic [LANES-1:0] lane_good;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q    <= '0;
+      settings_q <= '0;
+      lane_valid <= '0;
+    end else begin
+      drain_q    <= drain;
+      settings_q <= settings;
+      lane_valid <= ecrc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_good <= ecrc_good;
+  end
+
   logic flush;
-  assign flush = drain.drain || drain.link_reset;
+  assign flush = drain_q.drain || drain_q.link_reset;
 
   // ===========================================================================
   // UR AND CA COMPLETION FIELDS
@@ -177,8 +204,8 @@ module lrc_rx_store
   always_comb begin
     for (int slot = 0; slot < ARRIVALS; slot++) begin
       in_msi_window[slot] =
-          event_q[slot].hdr.address[63:GRANULE_BITS] >= settings.msi_base[63:GRANULE_BITS] &&
-          event_q[slot].hdr.address[63:GRANULE_BITS] <= settings.msi_limit[63:GRANULE_BITS];
+          event_q[slot].hdr.address[63:GRANULE_BITS] >= settings_q.msi_base[63:GRANULE_BITS] &&
+          event_q[slot].hdr.address[63:GRANULE_BITS] <= settings_q.msi_limit[63:GRANULE_BITS];
     end
   end
 
@@ -226,7 +253,7 @@ module lrc_rx_store
     fail_hdr = '{default: '0};
     for (int slot = 0; slot < ARRIVALS; slot++) begin
       item = event_q[slot];
-      ecrc_bad = item.valid && item.ecrc_check && !ecrc_good[item.lane];
+      ecrc_bad = item.valid && item.ecrc_check && !lane_good[item.lane];
       queued = 1'b0;
       if (item.valid) begin
         case (item.action)
@@ -501,7 +528,7 @@ module lrc_rx_store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_push <= 1'b0;
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       return_push <= 1'b0;
     end else begin
       return_push <= posted_head_pop && hdr_has_data(
@@ -534,7 +561,7 @@ module lrc_rx_store
   ) u_data_return (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (drain.link_reset),
+      .flush    (drain_q.link_reset),
       .in_valid (return_push),
       .in_ready (return_in_ready),
       .in_data  (return_push_data),
@@ -549,13 +576,13 @@ module lrc_rx_store
   // ===========================================================================
   reject_entry_t reject_head;
   assign reject_head = reject_head_bits;
-  assign cpl_request_valid = reject_valid && !drain.drain;
+  assign cpl_request_valid = reject_valid && !drain_q.drain;
   assign reject_pop = cpl_request_valid && cpl_request_ready;
 
   always_comb begin
     cpl_request = '0;
     cpl_request.hdr.fmt_type = reject_head.locked ? FT_CPLLK : FT_CPL;
-    cpl_request.hdr.completer_id = settings.requester_id;
+    cpl_request.hdr.completer_id = settings_q.requester_id;
     cpl_request.hdr.requester_id = reject_head.requester_id;
     cpl_request.hdr.tag = reject_head.tag;
     cpl_request.hdr.ido = reject_head.ido;
@@ -660,7 +687,7 @@ module lrc_rx_store
       p_data_alloc  <= P_DATA_CREDITS;
       np_hdr_alloc  <= NP_HDR_CREDITS;
       np_data_alloc <= 12'(NP_DATA_CREDITS);
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       p_hdr_alloc   <= P_HDR_CREDITS;
       p_data_alloc  <= P_DATA_CREDITS;
       np_hdr_alloc  <= NP_HDR_CREDITS;
@@ -711,16 +738,16 @@ module lrc_rx_store
   // ECRC results are back for every TLP that needs one
   for (genvar slot = 0; slot < ARRIVALS; slot++) begin : g_ecrc_check
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
-        event_q[slot].valid && event_q[slot].ecrc_check |-> ecrc_valid[event_q[slot].lane]);
+        event_q[slot].valid && event_q[slot].ecrc_check |-> lane_valid[event_q[slot].lane]);
   end
   // the order side pops only valid heads
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       posted_head_pop |-> posted_head_valid);
   // a registered pop always finds room in the data credit FIFO
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain_q.link_reset)
       return_push |-> return_in_ready);
   // the data credit kept back leaves a write's end and the free pointer less than a ring apart
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain_q.link_reset)
       return_valid |-> free_distance != RING_POS_BITS'(RING_DWS_POSTED));
 `endif
 

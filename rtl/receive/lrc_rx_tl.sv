@@ -66,9 +66,13 @@ module lrc_rx_tl
   // ===========================================================================
   // Drain and settings come from other units and are registered here first,
   // so that no path runs from those ports through the unit. The drain acts a
-  // cycle after lrc_err raises it, as it does in every other unit.
+  // cycle after lrc_err raises it, as it does in every other unit. The check
+  // stage and the store keep copies of these registers.
+  // verilator lint_off UNUSEDSIGNAL
+  // the rest of both is read by the check stage and the store from their own copies
   drain_t    drain_q;
   settings_t settings_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,8 +90,6 @@ module lrc_rx_tl
   // ===========================================================================
   // DECODE STAGE
   // ===========================================================================
-  logic                    beat_valid;
-  beat_t                   beat_data;
   segment_t [SEGMENTS-1:0] segment;
   logic     [   LANES-1:0] lane_valid;
   logic     [   LANES-1:0] lane_good;
@@ -101,8 +103,6 @@ module lrc_rx_tl
       .rx_valid  (rx_valid),
       .rx_stream (rx_stream),
       .rx_verdict(rx_verdict),
-      .beat_valid(beat_valid),
-      .beat_data (beat_data),
       .segment   (segment),
       .ecrc_valid(lane_valid),
       .ecrc_good (lane_good)
@@ -115,6 +115,7 @@ module lrc_rx_tl
   logic [11:0] p_data_alloc;
   logic [7:0] np_hdr_alloc;
   logic [11:0] np_data_alloc;
+  logic beat_valid;
   logic check_valid;
   beat_t check_data;
   decoded_t [SEGMENTS-1:0] decoded;
@@ -124,17 +125,17 @@ module lrc_rx_tl
   lrc_rx_header u_header (
       .clk          (clk),
       .rst_n        (rst_n),
-      .settings     (settings_q),
-      .flush        (flush),
-      .link_reset   (drain_q.link_reset),
-      .beat_valid   (beat_valid),
-      .beat_data    (beat_data),
-      .segment      (segment),
+      .settings     (settings),
+      .drain        (drain),
+      .rx_valid     (rx_valid),
+      .rx_data      (rx_stream.data),
+      .rx_segment   (segment),
       .cpl_match    (cpl_match),
       .p_hdr_alloc  (p_hdr_alloc),
       .p_data_alloc (p_data_alloc),
       .np_hdr_alloc (np_hdr_alloc),
       .np_data_alloc(np_data_alloc),
+      .beat_valid   (beat_valid),
       .check_valid  (check_valid),
       .check_data   (check_data),
       .decoded      (decoded),
@@ -576,25 +577,10 @@ module lrc_rx_tl
     end
   end
 
-  // ECRC results are taken one stage after the commit
-  logic [LANES-1:0] ecrc_valid;
-  logic [LANES-1:0] ecrc_good;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecrc_valid <= '0;
-    end else begin
-      ecrc_valid <= lane_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ecrc_good <= lane_good;
-  end
-
   // ===========================================================================
   // BUFFERS
   // ===========================================================================
+  // The store registers drain, settings and the ECRC results itself
   logic store_empty;
 
   lrc_rx_store #(
@@ -602,14 +588,14 @@ module lrc_rx_tl
   ) u_store (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .settings            (settings_q),
-      .drain               (drain_q),
+      .settings            (settings),
+      .drain               (drain),
       .beat_valid          (check_valid && !flush),
       .event_next          (event_next),
       .cpl_push            (cpl_push),
       .cpl_push_data       (cpl_push_data),
-      .ecrc_valid          (ecrc_valid),
-      .ecrc_good           (ecrc_good),
+      .ecrc_valid          (lane_valid),
+      .ecrc_good           (lane_good),
       .posted_head_valid   (posted_head_valid),
       .posted_head         (posted_head),
       .posted_head_pop     (posted_head_pop),

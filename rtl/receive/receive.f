@@ -2,6 +2,7 @@ lrc_receive_pkg.sv
 lrc_rx_check.sv
 lrc_rx_segments.sv
 lrc_rx_lookup.sv
+lrc_rx_ecrc.sv
 lrc_rx_parse.sv
 lrc_rx_header.sv
 lrc_rx_queue.sv
