@@ -368,7 +368,7 @@ module lrc_cover
 
   // design review cases
   cp_ring_full_bad_tlp: cover property (disable iff (!rst_n)
-      POSTED_PTR_BITS'(u_rx_tl.u_posted_ring.commit_pos - u_rx_tl.u_posted_ring.free_pos) >
+      POSTED_PTR_BITS'(u_rx_tl.u_posted_ring.u_ring.commit_pos - u_rx_tl.u_posted_ring.u_ring.free_pos) >
       POSTED_PTR_BITS'(RING_DWS - RING_ROOM_DWS) &&
       ((rx_verdict.valid[0] && rx_verdict.kind[0] != VERDICT_GOOD) ||
        (rx_verdict.valid[1] && rx_verdict.kind[1] != VERDICT_GOOD)));

@@ -297,43 +297,23 @@ module lrc_rx_tl
   // ===========================================================================
   // RING LINE WRITE STAGE
   // ===========================================================================
-  logic [RINGS-1:0] write_valid;
-  logic [RINGS-1:0][4:0] write_count;
-  logic [RINGS-1:0] write_commit;
-  ring_ptr_t [RINGS-1:0] write_commit_ptr;
-  logic [RINGS-1:0] write_rollback;
-  logic [SEGMENTS-1:0][3:0] write_shift;  // beat DW of the first packed DW
-  logic [RINGS-1:0][SEGMENTS-1:0][DW_PER_BEAT-1:0] write_mask;
-  beat_t write_beat;
-  beat_t [RINGS-1:0] write_data;
+  // Each ring registers the decisions below with its own copy of the beat,
+  // packs it and writes its lines in the next cycle. A TLP's payload goes to
+  // one ring at most, so one shift per TLP serves both rings, and the masks
+  // pick each TLP's DWs in the packed line.
+  logic [SEGMENTS-1:0][3:0] append_shift;  // beat DW of the first packed DW
+  logic [RINGS-1:0][SEGMENTS-1:0][DW_PER_BEAT-1:0] append_mask;
   ring_ptr_t [RINGS-1:0] applied_wr_ptr;
   ring_ptr_t [RINGS-1:0] applied_committed_ptr;
-  logic [RINGS-1:0] ring_refused;
+  logic [1:0] posted_bank_busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_valid <= '0;
-      write_commit <= '0;
-      write_rollback <= '0;
-    end else begin
-      write_valid <= ring_accept;
-      write_commit <= ring_commit;
-      write_rollback <= ring_rollback;
-    end
-  end
-
-  // A TLP's payload goes to one ring at most, so one rotation per TLP
-  // serves both rings, and the masks pick each TLP's DWs in the packed line.
-  always_ff @(posedge clk) begin
-    write_count <= ring_total;
-    write_commit_ptr <= ring_commit_ptr;
-    write_beat <= check_data;
+  always_comb begin
     for (int seg = 0; seg < SEGMENTS; seg++) begin
-      write_shift[seg] <= 4'(decoded[seg].pay_pos - ring_plan[decoded[seg].ring[RING_CPL] ?
+      append_shift[seg] = 4'(decoded[seg].pay_pos - ring_plan[decoded[seg].ring[RING_CPL] ?
           RING_CPL : RING_POSTED].ahead[seg]);
       for (int ring = 0; ring < RINGS; ring++) begin
         for (int position = 0; position < DW_PER_BEAT; position++) begin
-          write_mask[ring][seg][position] <= ring_plan[ring].append[seg] &&
+          append_mask[ring][seg][position] = ring_plan[ring].append[seg] &&
               5'(position) >= ring_plan[ring].ahead[seg] &&
               5'(position) < ring_plan[ring].through[seg];
         end
@@ -341,85 +321,54 @@ module lrc_rx_tl
     end
   end
 
-  // PACKING
-  beat_t [SEGMENTS-1:0] rotated;
-
-  always_comb begin
-    for (int seg = 0; seg < SEGMENTS; seg++) begin
-      rotated[seg] = write_beat;
-      if (write_shift[seg][0]) begin
-        rotated[seg] = {rotated[seg][31:0], rotated[seg][DATA_BITS-1:32]};
-      end
-      if (write_shift[seg][1]) begin
-        rotated[seg] = {rotated[seg][63:0], rotated[seg][DATA_BITS-1:64]};
-      end
-      if (write_shift[seg][2]) begin
-        rotated[seg] = {rotated[seg][127:0], rotated[seg][DATA_BITS-1:128]};
-      end
-      if (write_shift[seg][3]) begin
-        rotated[seg] = {rotated[seg][255:0], rotated[seg][DATA_BITS-1:256]};
-      end
-    end
-    for (int ring = 0; ring < RINGS; ring++) begin
-      write_data[ring] = '0;
-      for (int position = 0; position < DW_PER_BEAT; position++) begin
-        for (int seg = 0; seg < SEGMENTS; seg++) begin
-          if (write_mask[ring][seg][position]) begin
-            write_data[ring][32*position+:32] = write_data[ring][32*position+:32] |
-                rotated[seg][32*position+:32];
-          end
-        end
-      end
-    end
-  end
-
-  lrc_ring #(
-      .BYTES(CFG.posted_ring_bytes)
+  lrc_rx_posted_ring #(
+      .CFG(CFG)
   ) u_posted_ring (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (drain_q.link_reset),
-      .wr_valid     (write_valid[RING_POSTED]),
-      .wr_data      (write_data[RING_POSTED]),
-      .wr_count     (write_count[RING_POSTED]),
+      .link_reset   (drain_q.link_reset),
+      .accept       (ring_accept[RING_POSTED]),
+      .total        (ring_total[RING_POSTED]),
+      .commit       (ring_commit[RING_POSTED]),
+      .commit_ptr   (ring_commit_ptr[RING_POSTED]),
+      .rollback     (ring_rollback[RING_POSTED]),
+      .base_ptr     (ring_base[RING_POSTED]),
+      .beat         (check_data),
+      .shift        (append_shift),
+      .mask         (append_mask[RING_POSTED]),
       .wr_ptr       (applied_wr_ptr[RING_POSTED]),
-      .overflow     (ring_refused[RING_POSTED]),
-      .commit       (write_commit[RING_POSTED]),
-      .commit_ptr   (write_commit_ptr[RING_POSTED]),
-      .rollback     (write_rollback[RING_POSTED]),
       .committed_ptr(applied_committed_ptr[RING_POSTED]),
-      .free_ptr     (ring_free_ptr[RING_POSTED]),
+      .free_ptr     (posted_ring_free_ptr),
       .rd_req       (posted_ring_read),
-      .rd_ready     (posted_ring_read_ready),
+      .bank_busy    (posted_bank_busy),
       .rd_data      (posted_ring_data),
       .inject       (settings_q.ecc_inject[RAM_POSTED_RING]),
       .ecc          (posted_ring_ecc)
   );
 
-  lrc_ring #(
-      .BYTES (CFG.cpl_ring_bytes),
-      .PAIRS (1'b1),
-      .read_t(pair_read_t),
-      .data_t(pair_data_t)
+  // A read waits while its bank takes a line write, which the ring forecasts
+  // a cycle ahead. The link reset writes no line.
+  assign posted_ring_read_ready =
+      !(posted_bank_busy[posted_ring_read.line[0]] && !drain_q.link_reset);
+
+  lrc_rx_cpl_ring #(
+      .CFG(CFG)
   ) u_cpl_ring (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (drain_q.link_reset),
-      .wr_valid     (write_valid[RING_CPL]),
-      .wr_data      (write_data[RING_CPL]),
-      .wr_count     (write_count[RING_CPL]),
+      .link_reset   (drain_q.link_reset),
+      .accept       (ring_accept[RING_CPL]),
+      .total        (ring_total[RING_CPL]),
+      .commit       (ring_commit[RING_CPL]),
+      .commit_ptr   (ring_commit_ptr[RING_CPL]),
+      .rollback     (ring_rollback[RING_CPL]),
+      .beat         (check_data),
+      .shift        (append_shift),
+      .mask         (append_mask[RING_CPL]),
       .wr_ptr       (applied_wr_ptr[RING_CPL]),
-      .overflow     (ring_refused[RING_CPL]),
-      .commit       (write_commit[RING_CPL]),
-      .commit_ptr   (write_commit_ptr[RING_CPL]),
-      .rollback     (write_rollback[RING_CPL]),
       .committed_ptr(applied_committed_ptr[RING_CPL]),
-      .free_ptr     (ring_free_ptr[RING_CPL]),
+      .free_ptr     (cpl_ring_free_ptr),
       .rd_req       (cpl_ring_read),
-      // verilator lint_off PINCONNECTEMPTY
-      // pair reads are never refused
-      .rd_ready     (),
-      // verilator lint_on PINCONNECTEMPTY
       .rd_data      (cpl_ring_data),
       .inject       (settings_q.ecc_inject[RAM_CPL_RING]),
       .ecc          (cpl_ring_ecc)
@@ -674,8 +623,7 @@ module lrc_rx_tl
         ring_commit[ring] |-> commit_span <= PTR_BITS'(ring_total[ring]));
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
         ring_commit[ring] |-> base_span <= open_span);
-    // the rings follow the copies here one cycle later and never refuse
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !ring_refused[ring]);
+    // the rings follow the copies here one cycle later
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain_q.link_reset || link_reset_q)
         applied_wr_ptr[ring] == $past(
         ring_wr_ptr[ring]
