@@ -226,7 +226,8 @@ take) are listed:
    * - ``lrc_tx_tl``
      - ``lrc_tx_out_fifo``, ``lrc_tx_posted_data``
    * - ``lrc_rx_tl``
-     - ``lrc_rx_parse``, ``lrc_rx_header``, ``lrc_rx_store``
+     - ``lrc_rx_ecrc`` (three instances), ``lrc_rx_header``,
+       ``lrc_rx_posted_ring``, ``lrc_rx_cpl_ring``, ``lrc_rx_store``
    * - ``lrc_tag_tracker``
      - ``lrc_tag_table``, ``lrc_tag_read``, ``lrc_tag_write``
    * - ``lrc_axi_out``
@@ -441,6 +442,132 @@ No layout of ``lrc_dl_tx`` or of its blocks has been run.
 blocks. Three of them have more port bits than a core at 40 % utilization is
 likely to give pin positions, and two have port paths without a register
 (KI-112).
+
+Split of ``lrc_rx_tl``
+~~~~~~~~~~~~~~~~~~~~~~
+
+A block is laid out under the default budgets of the SDC, half a cycle on
+every port, because the SDC picks its unit budgets by the design's name. The
+unit's own ports keep the budgets of ``lrc_rx_tl``. The first block list
+(``lrc_rx_parse``, ``lrc_rx_header``, ``lrc_rx_store``) broke that rule in
+three places:
+
+- The decode stage in ``lrc_rx_parse`` runs from ``rx_stream`` through the
+  beat split into its stage registers and into the first stage of the three
+  ECRC lanes. The unit gives ``rx_stream`` all but 375 ps of the cycle, a
+  block only half of it. With the three lanes the block came to 59,741 cells
+  after layout, and every failing path of its run started or ended at a port.
+- The check stage in ``lrc_rx_header`` took the allocated credits from the
+  store's registers through a block input and ran them through the credit
+  checks into the ring plans (25 levels, -190.7 ps in synthesis under the
+  block budgets).
+- ``lrc_rx_store`` passed ``drain``, ``settings`` and the ECRC results
+  straight from its inputs to ``cpl_request_valid``, ``cpl_request`` and the
+  EP bit of ``cpl_head``, and formed ``store_empty`` from the queue counts
+  (18 levels, -223.2 ps in synthesis).
+
+The sources were cut again as below. The cycle timing of every port of
+``lrc_rx_tl`` is the same as before.
+
+- Each ECRC lane is an ``lrc_rx_ecrc``, a ``lrc_crc32_lane`` in ECRC mode
+  with its residue compare and no parameter, so one block serves all three.
+  The lanes still take the beat from the decode logic in the cycle it
+  arrives.
+- The decode stage register moved into ``lrc_rx_header``, which keeps its
+  own copies of the unit's drain and settings registers. ``lrc_rx_parse`` is
+  the beat split alone and stays in the unit's own logic, where the stream
+  keeps its budget.
+- The check stage keeps a copy of the allocated credit counters. It updates
+  them from sums that the store forms from its own registers, and from the
+  pops and returns of the cycle, which pass one adder or select on the way.
+  An assertion compares the two copies in every cycle.
+- ``lrc_rx_store`` registers drain, settings, the ECRC results and the
+  posted ring's free pointer itself, as the unit does, and compares queue
+  pointers for ``store_empty`` instead of adding the counts.
+- Each ring sits in a wrapper with its own write stage (``lrc_rx_append``)
+  and free pointer register, ``lrc_rx_posted_ring`` and ``lrc_rx_cpl_ring``.
+  The read-ready of ``lrc_ring`` follows the write stage through about
+  thirty levels and the read request of the same cycle. The posted wrapper
+  works out the bank writes of the next cycle from the commit stage
+  decisions and registers them, and the unit selects the bank of the read,
+  so ``posted_ring_read_ready`` leaves from a register and one select. This
+  rests on the commit stage never letting through an append that the ring
+  refuses, and an assertion compares the result with the ring's own ready in
+  every cycle.
+
+The sizes come from the flow's synthesis step of ``lrc_rx_tl`` run alone
+with ``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0`` (313,401
+cells in all), on the sources before the credit copy and the store changes
+of the list above. The port slack is the worst path from or to a port of the
+part in that netlist, timed with OpenSTA under the default budgets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Ports (bits)
+     - Port slack (ps)
+     - Laid out in
+   * - ``lrc_rx_ecrc``, three instances
+     - 14,247 to 14,379
+     - 536
+     - 215.9 (``in_first``)
+     - block
+   * - ``lrc_rx_header``
+     - 16,500
+     - 4,953
+     - -190.7 (``np_data_alloc``), since mended
+     - block
+   * - ``lrc_rx_posted_ring``
+     - 45,407
+     - 1,190
+     - 499.4
+     - block
+   * - ``lrc_rx_cpl_ring``
+     - 56,690
+     - 1,695
+     - 347.9
+     - block
+   * - ``lrc_rx_store``
+     - 136,378
+     - 4,493
+     - -223.2 (``store_empty``), since mended
+     - block
+   * - ``lrc_rx_parse`` without its lanes
+     - 9,685
+     - 1,041
+     - none, unit logic
+     - unit
+   * - own logic of ``lrc_rx_tl``
+     - 5,868
+     - 5,905 (unit ports)
+     - none, unit logic
+     - unit
+
+The unit level keeps about 15,600 cells. Three blocks are still larger than
+a run of about 35,000 cells can be on this machine:
+
+- ``lrc_rx_store`` holds five header queues and the data credit FIFO. The
+  UR/CA queue alone has 46,783 cells, because each of its banks (64 rows of
+  63 bits with SECDED) falls under the flop limit of ``lrc_regfile``
+  (4,096 bits) and is built from 20,989 cells of flops and read select. The
+  message queue has 19,772 cells in flops the same way, the completion
+  queue 20,206, the NP queue 18,335, the posted queue 15,710 and the data
+  credit FIFO 8,269.
+- ``lrc_rx_cpl_ring`` has 44,746 cells in ``lrc_ring``, of which 25,956 are
+  its register file banks (``lrc_ring_pairs``, whose default of 512 lines is
+  the completion ring's), and 11,899 in its write stage.
+- ``lrc_rx_posted_ring`` has 33,356 cells in ``lrc_ring`` with its RAM
+  banks and 11,912 in its write stage.
+
+The two write stages rotate the same beat by the same shifts. One packing
+block for both rings, with the decision registers left beside each ring,
+would bring the posted ring to about 33,500 cells. The completion ring would
+still need ``lrc_ring_pairs`` as a block of its own, and the store a cut
+into its queues. Neither has been made. ``LRC_PNR_ONLY=lrc_rx_tl make pnr``
+would start the store as one run of about 136,000 cells, which this machine
+cannot hold.
 
 Running
 -------

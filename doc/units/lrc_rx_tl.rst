@@ -14,10 +14,13 @@ Source files are listed in ``rtl/receive/receive.f``:
 - ``lrc_receive_pkg.sv``: types shared with lrc_order (arrivals, stamps, queue entries).
 - ``lrc_rx_segments.sv``: split of a beat into its TLPs and header gathering, shared with lrc_dl_rx.
 - ``lrc_rx_lookup.sv``: completion lookups, instantiated in lrc_dl_rx.
-- ``lrc_rx_parse.sv``: decode stage, ECRC lanes.
-- ``lrc_rx_header.sv``: check stage, header decode and checks, credit checks, payload placement.
+- ``lrc_rx_ecrc.sv``: one ECRC lane with its residue check.
+- ``lrc_rx_parse.sv``: decode stage, beat split and ECRC lane inputs.
+- ``lrc_rx_header.sv``: decode stage register, check stage, header decode and checks, credit checks, payload placement.
 - ``lrc_rx_check.sv``: header checks of one TLP.
-- ``lrc_rx_tl.sv``: top, commit stage, ring write stage, rings, arrivals.
+- ``lrc_rx_tl.sv``: top, commit stage, arrivals.
+- ``lrc_rx_append.sv``: ring write stage of one ring.
+- ``lrc_rx_posted_ring.sv``, ``lrc_rx_cpl_ring.sv``: the rings with their write stages.
 - ``lrc_rx_store.sv``: buffer stage, class queues, UR and CA completions, error messages, allocated credits.
 - ``lrc_rx_queue.sv``: header queue with two pushes a cycle.
 
@@ -56,7 +59,10 @@ We run five stages, each one cycle long.
        stamps into the completions and marks those that failed ECRC, and
        reports errors.
 
-Every stage is registered. A completion is in the completion queue, visible
+Every stage is registered. The decode stage register sits in
+``lrc_rx_header`` with the check stage, and the ring write stage in the ring
+wrappers, so each layout block starts from registers of its own (see the
+layout notes). A completion is in the completion queue, visible
 to lrc_order, three cycles after the beat that carries its verdict, and on
 ``cpl_release`` one cycle later. ``test_completion_latency`` checks the four
 cycles, plus the one register of its testbench that stands in for the check
@@ -131,6 +137,14 @@ type, and the rest of the bits are zero. A TLP's payload DWs are
 the ones from the end of the header up to the header's length, so a digest
 or a surplus DW is never written. Payloads of the TLPs in a beat are packed
 from DW 0 in arrival order into one append per ring and cycle.
+
+Each ring wrapper registers the commit stage decisions, a copy of the beat
+and the free pointer, packs the beat and hands it to its ``lrc_ring``. The
+posted ring refuses a read in a cycle that writes the read's bank, and the
+wrapper works out those bank writes a cycle ahead from the commit stage
+decisions, so ``posted_ring_read_ready`` is a register and a select on the
+read's line. The forecast holds because the ring never refuses an append,
+and an assertion compares it with the ring's own ready.
 
 The ring applies rollback, then the append, then the commit, in one cycle.
 The commit stage makes these decisions and the ring write stage applies
@@ -451,6 +465,11 @@ behind the first, also when the first overflows. A TLP that overflows is
 dropped as ``ERR_RX_OVERFLOW``, and the TLPs after it are checked in the
 usual way, so traffic continues once credits come back.
 
+The allocated counts live in the store, which also sends the check stage
+the sums it forms from its own registers. The check stage adds the pops,
+NP credit returns and UR/CA handshakes of the cycle to those sums and keeps
+its own copy of the counts, which an assertion compares with the store's.
+
 The signed reading is exact while the room stays inside half of the field.
 The room is at most the advertised credits, and it falls below zero only by
 the credits of TLPs dropped in the two cycles before, at most four headers
@@ -568,7 +587,8 @@ Drain
 -----
 
 ``drain`` and ``settings`` are registered at the unit input, so the unit acts
-on the drain one cycle after lrc_err raises it, like every other unit.
+on the drain one cycle after lrc_err raises it, like every other unit. The
+check stage and the store keep their own copies of these registers.
 
 While ``drain.drain`` is high the stream is ignored, the TLP in progress is
 forgotten, every queue is flushed and no UR/CA completion is offered. The
@@ -589,6 +609,8 @@ Assertions
   rings check pointer order themselves.
 - The rings never refuse an append, and their pointers follow the commit
   stage's copies one cycle later.
+- The forecast bank writes of the posted ring give its own read-ready.
+- The check stage's copy of the allocated credits equals the store's.
 - Every TLP that needs an ECRC result has one in the buffer stage.
 - Every arrival is an event in the same slot.
 - Only the older push of a cycle can be a queue's head in the next cycle.

@@ -2,7 +2,9 @@
 module lrc_rx_header
   import lrc_pkg::*;
   import lrc_receive_pkg::*;
-(
+#(
+    parameter lrc_config_t CFG = LRC_DEFAULT_CONFIG
+) (
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  settings_t                            settings,
@@ -12,11 +14,16 @@ module lrc_rx_header
     input  beat_t                                rx_data,
     input  segment_t   [SEGMENTS-1:0]            rx_segment,
     input  cpl_match_t [         2:0]            cpl_match,
-    // credits allocated
-    input  logic       [         7:0]            p_hdr_alloc,
-    input  logic       [        11:0]            p_data_alloc,
-    input  logic       [         7:0]            np_hdr_alloc,
-    input  logic       [        11:0]            np_data_alloc,
+    // credits allocated, from the store's sums and the late pops and returns
+    input  logic       [         7:0]            p_hdr_base,
+    input  logic       [        11:0]            p_data_next,
+    input  logic       [         7:0]            np_hdr_base,
+    input  logic       [        11:0]            np_data_base,
+    input  logic [NP_DATA_CREDIT_BITS-1:0]       reject_credits,
+    input  logic                                 posted_head_pop,
+    input  logic                                 np_credit_return,
+    input  logic                                 cpl_request_valid,
+    input  logic                                 cpl_request_ready,
     // registered for the commit stage
     output logic                                 beat_valid,     // a beat in the check stage
     output logic                                 check_valid,
@@ -177,6 +184,10 @@ module lrc_rx_header
   localparam int unsigned HDR_CREDIT_BITS = 8;
   localparam int unsigned DATA_CREDIT_BITS = 12;
 
+  logic [HDR_CREDIT_BITS-1:0] p_hdr_alloc;
+  logic [DATA_CREDIT_BITS-1:0] p_data_alloc;
+  logic [HDR_CREDIT_BITS-1:0] np_hdr_alloc;
+  logic [DATA_CREDIT_BITS-1:0] np_data_alloc;
   logic [HDR_CREDIT_BITS-1:0] p_hdr_received;
   logic [DATA_CREDIT_BITS-1:0] p_data_received;
   logic [HDR_CREDIT_BITS-1:0] np_hdr_received;
@@ -190,6 +201,37 @@ module lrc_rx_header
   logic [DATA_CREDIT_BITS-1:0] p_data_taken;
   logic [HDR_CREDIT_BITS-1:0] np_hdr_taken;
   logic [DATA_CREDIT_BITS-1:0] np_data_taken;
+
+  // ALLOCATED COPY
+  // The allocated counts are kept here as well as in the store, from the
+  // store's sums and the pops and returns of this cycle, so that the credit
+  // checks start from registers of this stage.
+  localparam int unsigned P_HDR_CREDITS = (CFG.p_hdr_depth < HDR_CREDIT_LIMIT) ? CFG.p_hdr_depth :
+      HDR_CREDIT_LIMIT;
+  localparam int unsigned NP_HDR_CREDITS = (CFG.np_hdr_depth < HDR_CREDIT_LIMIT) ?
+      CFG.np_hdr_depth : HDR_CREDIT_LIMIT;
+  logic reject_pop;
+
+  assign reject_pop = cpl_request_valid && cpl_request_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p_hdr_alloc   <= HDR_CREDIT_BITS'(P_HDR_CREDITS);
+      p_data_alloc  <= DATA_CREDIT_BITS'(cfg_posted_data_credits(CFG));
+      np_hdr_alloc  <= HDR_CREDIT_BITS'(NP_HDR_CREDITS);
+      np_data_alloc <= DATA_CREDIT_BITS'(NP_DATA_CREDITS);
+    end else if (link_reset) begin
+      p_hdr_alloc   <= HDR_CREDIT_BITS'(P_HDR_CREDITS);
+      p_data_alloc  <= DATA_CREDIT_BITS'(cfg_posted_data_credits(CFG));
+      np_hdr_alloc  <= HDR_CREDIT_BITS'(NP_HDR_CREDITS);
+      np_data_alloc <= DATA_CREDIT_BITS'(NP_DATA_CREDITS);
+    end else begin
+      p_hdr_alloc   <= posted_head_pop ? p_hdr_base + 8'd1 : p_hdr_base;
+      p_data_alloc  <= p_data_next;
+      np_hdr_alloc  <= np_hdr_base + 8'(np_credit_return) + 8'(reject_pop);
+      np_data_alloc <= np_data_base + (reject_pop ? 12'(reject_credits) : 12'd0);
+    end
+  end
 
   assign p_hdr_room   = p_hdr_alloc - p_hdr_received;
   assign p_data_room  = p_data_alloc - p_data_received;

@@ -27,6 +27,7 @@ module lrc_rx_queue
     output logic                        head_late,      // late field of the head only on late[0]
     input  logic                        pop,
     output logic       [COUNT_BITS-1:0] count,
+    output logic                        empty,          // count is zero
     output ecc_event_t                  ecc
 );
 
@@ -330,6 +331,7 @@ module lrc_rx_queue
   assign head_late = LATE_LSB >= 0 && last_front[0] && last_front_index[0] == front_read;
   assign head_data = with_mark(front_entries[front_read], head_mark);
   assign count = COUNT_BITS'(front_count) + COUNT_BITS'(in_flight) + COUNT_BITS'(ram_used);
+  assign empty = front_count == '0 && read_pipe == '0 && ram_tail == ram_head;
 
   // ===========================================================================
   // ASSERTIONS
@@ -366,6 +368,7 @@ module lrc_rx_queue
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       head_valid && last_front[1] |-> last_front_index[1] != front_read);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_late |-> head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) empty == (count == '0));
   // a read meets a write of its own row only when the head slot is forwarded
   for (genvar bank = 0; bank < 2; bank++) begin : g_row_check
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -35,11 +35,8 @@ module lrc_rx_store
     input  logic                            cpl_head_pop,
     // stamps of the events in event_q, by slot
     input  stamp_t           [ARRIVALS-1:0] arrival_stamp,
-    // posted ring release, for data credits
-    // verilator lint_off UNUSEDSIGNAL
-    // a ring below 32 KB ignores the upper pointer bits
+    // posted ring release, for data credits, registered here
     input  ring_ptr_t                       posted_ring_free_ptr,
-    // verilator lint_on UNUSEDSIGNAL
     // UR and CA completions to lrc_tx_tl
     output logic                            cpl_request_valid,
     input  logic                            cpl_request_ready,
@@ -50,6 +47,12 @@ module lrc_rx_store
     output logic             [        11:0] p_data_alloc,
     output logic             [         7:0] np_hdr_alloc,
     output logic             [        11:0] np_data_alloc,
+    // the same counts before the pops and returns that arrive late in the cycle
+    output logic             [         7:0] p_hdr_base,
+    output logic             [        11:0] p_data_next,
+    output logic             [         7:0] np_hdr_base,
+    output logic             [        11:0] np_data_base,
+    output logic [NP_DATA_CREDIT_BITS-1:0] reject_credits,  // NP data credits of the UR/CA head
     // errors and status
     output err_report_t                     err,
     output err_message_t                    err_message,
@@ -80,9 +83,10 @@ module lrc_rx_store
   // ===========================================================================
   // INPUT REGISTERS
   // ===========================================================================
-  // Drain, settings and the ECRC results are registered here and not in the
-  // unit, so that no input of the store reaches one of its outputs without a
-  // register. The ECRC results are taken one stage after the commit.
+  // Drain, settings, the ECRC results and the posted ring's free pointer are
+  // registered here as the unit registers them, so that no input of the store
+  // reaches one of its outputs without a register. The ECRC results are taken
+  // one stage after the commit.
   // verilator lint_off UNUSEDSIGNAL
   // only the own ID and the MSI window are used here
   settings_t        settings_q;
@@ -91,16 +95,22 @@ module lrc_rx_store
   // verilator lint_on UNUSEDSIGNAL
   logic [LANES-1:0] lane_valid;
   logic [LANES-1:0] lane_good;
+  // verilator lint_off UNUSEDSIGNAL
+  // a ring below 32 KB ignores the upper pointer bits
+  ring_ptr_t        free_ptr;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_q    <= '0;
       settings_q <= '0;
       lane_valid <= '0;
+      free_ptr   <= '0;
     end else begin
       drain_q    <= drain;
       settings_q <= settings;
       lane_valid <= ecrc_valid;
+      free_ptr   <= drain_q.link_reset ? '0 : posted_ring_free_ptr;
     end
   end
 
@@ -369,7 +379,11 @@ module lrc_rx_store
   logic [$clog2(CFG.np_hdr_depth+1)-1:0] np_count;
   logic [$clog2(CFG.cpl_hdr_depth+1)-1:0] cpl_count;
   logic [$clog2(CFG.np_hdr_depth+1)-1:0] reject_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // the message queue's count is not checked
   logic [$clog2(CFG.p_hdr_depth+1)-1:0] message_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [4:0] queue_empty;
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_push_bits
     assign posted_push_bits[slot] = posted_push_data[slot];
@@ -395,6 +409,7 @@ module lrc_rx_store
       .head_late (plain_head_late[0]),
       .pop       (posted_head_pop),
       .count     (posted_count),
+      .empty     (queue_empty[0]),
       .ecc       (queue_ecc[0])
   );
 
@@ -414,6 +429,7 @@ module lrc_rx_store
       .head_late (plain_head_late[1]),
       .pop       (np_head_pop),
       .count     (np_count),
+      .empty     (queue_empty[1]),
       .ecc       (queue_ecc[1])
   );
 
@@ -436,6 +452,7 @@ module lrc_rx_store
       .head_late (cpl_head_late),
       .pop       (cpl_head_pop),
       .count     (cpl_count),
+      .empty     (queue_empty[2]),
       .ecc       (queue_ecc[2])
   );
 
@@ -455,6 +472,7 @@ module lrc_rx_store
       .head_late (plain_head_late[2]),
       .pop       (reject_pop),
       .count     (reject_count),
+      .empty     (queue_empty[3]),
       .ecc       (queue_ecc[3])
   );
 
@@ -474,6 +492,7 @@ module lrc_rx_store
       .head_late (plain_head_late[3]),
       .pop       (message_valid),
       .count     (message_count),
+      .empty     (queue_empty[4]),
       .ecc       (queue_ecc[4])
   );
 
@@ -551,7 +570,7 @@ module lrc_rx_store
   assign posted_head_valid = posted_queue_valid && return_room;
   // A ring below 32 KB wraps its positions below the width of ring_ptr_t, so
   // the distance is taken at the ring's own width.
-  assign free_distance = posted_ring_free_ptr[RING_POS_BITS-1:0] -
+  assign free_distance = free_ptr[RING_POS_BITS-1:0] -
       return_head.end_ptr[RING_POS_BITS-1:0];
   assign return_pop = return_valid && free_distance <= RING_POS_BITS'(RING_DWS_POSTED);
 
@@ -677,9 +696,13 @@ module lrc_rx_store
   // RECEIVE CREDITS
   // ===========================================================================
   // The posted pop arrives late, so it only picks between two sums made ahead.
-  logic [7:0] p_hdr_base;
-
+  // The check stage keeps its own copy of these counters from the same sums.
   assign p_hdr_base = p_hdr_alloc + p_hdr_dropped + 8'(message_valid);
+  assign p_data_next = p_data_alloc + p_data_dropped +
+      (return_pop ? 12'(return_head.credits) : 12'd0);
+  assign np_hdr_base = np_hdr_alloc + np_hdr_dropped;
+  assign np_data_base = np_data_alloc + np_data_dropped;
+  assign reject_credits = reject_head.data_credits;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -694,17 +717,14 @@ module lrc_rx_store
       np_data_alloc <= 12'(NP_DATA_CREDITS);
     end else begin
       p_hdr_alloc <= posted_head_pop ? p_hdr_base + 8'd1 : p_hdr_base;
-      p_data_alloc <= p_data_alloc + p_data_dropped +
-          (return_pop ? 12'(return_head.credits) : 12'd0);
-      np_hdr_alloc <= np_hdr_alloc + np_hdr_dropped + 8'(np_credit_return) + 8'(reject_pop);
-      np_data_alloc <= np_data_alloc + np_data_dropped +
-          (reject_pop ? 12'(reject_head.data_credits) : 12'd0);
+      p_data_alloc <= p_data_next;
+      np_hdr_alloc <= np_hdr_base + 8'(np_credit_return) + 8'(reject_pop);
+      np_data_alloc <= np_data_base + (reject_pop ? 12'(reject_credits) : 12'd0);
     end
   end
 
-
-  assign store_empty = event_q == '0 && posted_count == '0 && np_count == '0 && cpl_count == '0 &&
-      reject_count == '0 && message_count == '0;
+  // Each queue is empty when its front, reads and RAM are, which takes no count adders
+  assign store_empty = event_q == '0 && queue_empty == '1;
 
   // ===========================================================================
   // ASSERTIONS

@@ -115,6 +115,11 @@ module lrc_rx_tl
   logic [11:0] p_data_alloc;
   logic [7:0] np_hdr_alloc;
   logic [11:0] np_data_alloc;
+  logic [7:0] p_hdr_base;
+  logic [11:0] p_data_next;
+  logic [7:0] np_hdr_base;
+  logic [11:0] np_data_base;
+  logic [NP_DATA_CREDIT_BITS-1:0] reject_credits;
   logic beat_valid;
   logic check_valid;
   beat_t check_data;
@@ -122,25 +127,32 @@ module lrc_rx_tl
   ring_plan_t [1:0][RINGS-1:0] plan;
   logic header_ctx_valid;
 
-  lrc_rx_header u_header (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .settings     (settings),
-      .drain        (drain),
-      .rx_valid     (rx_valid),
-      .rx_data      (rx_stream.data),
-      .rx_segment   (segment),
-      .cpl_match    (cpl_match),
-      .p_hdr_alloc  (p_hdr_alloc),
-      .p_data_alloc (p_data_alloc),
-      .np_hdr_alloc (np_hdr_alloc),
-      .np_data_alloc(np_data_alloc),
-      .beat_valid   (beat_valid),
-      .check_valid  (check_valid),
-      .check_data   (check_data),
-      .decoded      (decoded),
-      .plan         (plan),
-      .ctx_valid    (header_ctx_valid)
+  lrc_rx_header #(
+      .CFG(CFG)
+  ) u_header (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .settings         (settings),
+      .drain            (drain),
+      .rx_valid         (rx_valid),
+      .rx_data          (rx_stream.data),
+      .rx_segment       (segment),
+      .cpl_match        (cpl_match),
+      .p_hdr_base       (p_hdr_base),
+      .p_data_next      (p_data_next),
+      .np_hdr_base      (np_hdr_base),
+      .np_data_base     (np_data_base),
+      .reject_credits   (reject_credits),
+      .posted_head_pop  (posted_head_pop),
+      .np_credit_return (np_credit_return),
+      .cpl_request_valid(cpl_request_valid),
+      .cpl_request_ready(cpl_request_ready),
+      .beat_valid       (beat_valid),
+      .check_valid      (check_valid),
+      .check_data       (check_data),
+      .decoded          (decoded),
+      .plan             (plan),
+      .ctx_valid        (header_ctx_valid)
   );
 
   // ===========================================================================
@@ -558,7 +570,7 @@ module lrc_rx_tl
       .cpl_head_late       (cpl_head_late),
       .cpl_head_pop        (cpl_head_pop),
       .arrival_stamp       (arrival_stamp),
-      .posted_ring_free_ptr(ring_free_ptr[RING_POSTED]),
+      .posted_ring_free_ptr(posted_ring_free_ptr),
       .cpl_request_valid   (cpl_request_valid),
       .cpl_request_ready   (cpl_request_ready),
       .cpl_request         (cpl_request),
@@ -567,6 +579,11 @@ module lrc_rx_tl
       .p_data_alloc        (p_data_alloc),
       .np_hdr_alloc        (np_hdr_alloc),
       .np_data_alloc       (np_data_alloc),
+      .p_hdr_base          (p_hdr_base),
+      .p_data_next         (p_data_next),
+      .np_hdr_base         (np_hdr_base),
+      .np_data_base        (np_data_base),
+      .reject_credits      (reject_credits),
       .err                 (err),
       .err_message         (err_message),
       .store_empty         (store_empty)
@@ -636,6 +653,10 @@ module lrc_rx_tl
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         ring_plan[RING_CPL].append[seg] |-> decoded[seg].expected);
   end
+  // the check stage's copy of the allocated credits is the store's
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      u_header.p_hdr_alloc == p_hdr_alloc && u_header.p_data_alloc == p_data_alloc &&
+      u_header.np_hdr_alloc == np_hdr_alloc && u_header.np_data_alloc == np_data_alloc);
   // an arrival is always an event in the same slot
   for (genvar slot = 0; slot < ARRIVALS; slot++) begin : g_arrival_check
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
