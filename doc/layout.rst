@@ -457,6 +457,10 @@ three places:
   ECRC lanes. The unit gives ``rx_stream`` all but 375 ps of the cycle, a
   block only half of it. With the three lanes the block came to 59,741 cells
   after layout, and every failing path of its run started or ended at a port.
+  Timed under the block budgets in the netlist below, the worst paths run
+  from ``rx_stream`` into the lanes' first fold stage (``stage1_group``,
+  32 levels, -479.2 ps) and their ``awaiting_head``, ``stage1_empty``,
+  ``stage1_tail`` and ``stage1_first`` registers (-339.9 to -160.7 ps).
 - The check stage in ``lrc_rx_header`` took the allocated credits from the
   store's registers through a block input and ran them through the credit
   checks into the ring plans (25 levels, -190.7 ps in synthesis under the
@@ -545,7 +549,10 @@ part in that netlist, timed with OpenSTA under the default budgets.
      - none, unit logic
      - unit
 
-The unit level keeps about 15,600 cells. Three blocks are still larger than
+The unit level keeps about 15,600 cells. Under the unit's own budgets the
+path from ``rx_stream`` into the first fold stage of a lane has 83.8 ps to
+spare in that netlist, and it now crosses into a block at the lane inputs,
+so it is the path to watch at the unit level. Three blocks are still larger than
 a run of about 35,000 cells can be on this machine:
 
 - ``lrc_rx_store`` holds five header queues and the data credit FIFO. The
