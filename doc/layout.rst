@@ -576,6 +576,37 @@ into its queues. Neither has been made. ``LRC_PNR_ONLY=lrc_rx_tl make pnr``
 would start the store as one run of about 136,000 cells, which this machine
 cannot hold.
 
+We laid out ``lrc_rx_ecrc`` alone, with the flow steps that
+``scripts/pnr.sh`` runs for a block (synthesis, die from the pins,
+``generate_abstract``) and three cores, in
+``build/pnr/lrc_rx_tl/blocks/lrc_rx_ecrc``. It is clean:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``lrc_rx_ecrc``
+   * - Cells, area
+     - 14,433, 2,022.8 µm² (40.3 % of a core from utilization)
+   * - Setup at WC
+     - met, 67.7 ps (``in_first`` to ``stage1_group``)
+   * - Hold at BC
+     - met, 23.2 ps (the removal check at ``out_valid``)
+   * - Register to register
+     - 598.7 ps setup, 50.2 ps hold
+   * - Recovery, removal
+     - 878.6 ps, 23.2 ps
+   * - Unrouted nets, DRC
+     - 0, 0
+   * - Clock arrival, WC skew
+     - 66.6 to 129.5 ps, 16.4 ps
+   * - Run time, memory
+     - 54 minutes, 5.4 GB
+
+No other block of ``lrc_rx_tl`` and not its unit level has been laid out
+from these sources. ``lrc_rx_header`` was not laid out after its credit
+copy, and the sizes above are from the sources before it.
+
 Running
 -------
 
