@@ -10,18 +10,14 @@ module lrc_rx_store
     // the assertions also sample the reset synchronously
     input  logic                            rst_n,
     // verilator lint_on SYNCASYNCNET
-    // verilator lint_off UNUSEDSIGNAL
-    // only the own ID and the MSI window are used here
     input  settings_t                       settings,
-    // containment is handled through drain
     input  drain_t                          drain,
-    // verilator lint_on UNUSEDSIGNAL
     // events of TLPs that ended with a good verdict, and completion pushes
     input  logic                            beat_valid,
     input  event_t           [ARRIVALS-1:0] event_next,
     input  logic             [         1:0] cpl_push,
     input  cpl_entry_t                      cpl_push_data       [2],
-    // ECRC lane results
+    // ECRC lane results, registered here
     input  logic             [   LANES-1:0] ecrc_valid,
     input  logic             [   LANES-1:0] ecrc_good,
     // class queue heads to lrc_order
@@ -39,11 +35,8 @@ module lrc_rx_store
     input  logic                            cpl_head_pop,
     // stamps of the events in event_q, by slot
     input  stamp_t           [ARRIVALS-1:0] arrival_stamp,
-    // posted ring release, for data credits
-    // verilator lint_off UNUSEDSIGNAL
-    // a ring below 32 KB ignores the upper pointer bits
+    // posted ring release, for data credits, registered here
     input  ring_ptr_t                       posted_ring_free_ptr,
-    // verilator lint_on UNUSEDSIGNAL
     // UR and CA completions to lrc_tx_tl
     output logic                            cpl_request_valid,
     input  logic                            cpl_request_ready,
@@ -54,6 +47,12 @@ module lrc_rx_store
     output logic             [        11:0] p_data_alloc,
     output logic             [         7:0] np_hdr_alloc,
     output logic             [        11:0] np_data_alloc,
+    // the same counts before the pops and returns that arrive late in the cycle
+    output logic             [         7:0] p_hdr_base,
+    output logic             [        11:0] p_data_next,
+    output logic             [         7:0] np_hdr_base,
+    output logic             [        11:0] np_data_base,
+    output logic [NP_DATA_CREDIT_BITS-1:0] reject_credits,  // NP data credits of the UR/CA head
     // errors and status
     output err_report_t                     err,
     output err_message_t                    err_message,
@@ -81,8 +80,46 @@ module lrc_rx_store
   localparam int unsigned RING_POS_BITS = $clog2(RING_DWS_POSTED) + 1;
   localparam int unsigned GRANULE_BITS = 12;
 
+  // ===========================================================================
+  // INPUT REGISTERS
+  // ===========================================================================
+  // Drain, settings, the ECRC results and the posted ring's free pointer are
+  // registered here as the unit registers them, so that no input of the store
+  // reaches one of its outputs without a register. The ECRC results are taken
+  // one stage after the commit.
+  // verilator lint_off UNUSEDSIGNAL
+  // only the own ID and the MSI window are used here
+  settings_t        settings_q;
+  // containment is handled through drain
+  drain_t           drain_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [LANES-1:0] lane_valid;
+  logic [LANES-1:0] lane_good;
+  // verilator lint_off UNUSEDSIGNAL
+  // a ring below 32 KB ignores the upper pointer bits
+  ring_ptr_t        free_ptr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q    <= '0;
+      settings_q <= '0;
+      lane_valid <= '0;
+      free_ptr   <= '0;
+    end else begin
+      drain_q    <= drain;
+      settings_q <= settings;
+      lane_valid <= ecrc_valid;
+      free_ptr   <= drain_q.link_reset ? '0 : posted_ring_free_ptr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_good <= ecrc_good;
+  end
+
   logic flush;
-  assign flush = drain.drain || drain.link_reset;
+  assign flush = drain_q.drain || drain_q.link_reset;
 
   // ===========================================================================
   // UR AND CA COMPLETION FIELDS
@@ -177,8 +214,8 @@ module lrc_rx_store
   always_comb begin
     for (int slot = 0; slot < ARRIVALS; slot++) begin
       in_msi_window[slot] =
-          event_q[slot].hdr.address[63:GRANULE_BITS] >= settings.msi_base[63:GRANULE_BITS] &&
-          event_q[slot].hdr.address[63:GRANULE_BITS] <= settings.msi_limit[63:GRANULE_BITS];
+          event_q[slot].hdr.address[63:GRANULE_BITS] >= settings_q.msi_base[63:GRANULE_BITS] &&
+          event_q[slot].hdr.address[63:GRANULE_BITS] <= settings_q.msi_limit[63:GRANULE_BITS];
     end
   end
 
@@ -226,7 +263,7 @@ module lrc_rx_store
     fail_hdr = '{default: '0};
     for (int slot = 0; slot < ARRIVALS; slot++) begin
       item = event_q[slot];
-      ecrc_bad = item.valid && item.ecrc_check && !ecrc_good[item.lane];
+      ecrc_bad = item.valid && item.ecrc_check && !lane_good[item.lane];
       queued = 1'b0;
       if (item.valid) begin
         case (item.action)
@@ -342,7 +379,11 @@ module lrc_rx_store
   logic [$clog2(CFG.np_hdr_depth+1)-1:0] np_count;
   logic [$clog2(CFG.cpl_hdr_depth+1)-1:0] cpl_count;
   logic [$clog2(CFG.np_hdr_depth+1)-1:0] reject_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // the message queue's count is not checked
   logic [$clog2(CFG.p_hdr_depth+1)-1:0] message_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [4:0] queue_empty;
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_push_bits
     assign posted_push_bits[slot] = posted_push_data[slot];
@@ -368,6 +409,7 @@ module lrc_rx_store
       .head_late (plain_head_late[0]),
       .pop       (posted_head_pop),
       .count     (posted_count),
+      .empty     (queue_empty[0]),
       .ecc       (queue_ecc[0])
   );
 
@@ -387,6 +429,7 @@ module lrc_rx_store
       .head_late (plain_head_late[1]),
       .pop       (np_head_pop),
       .count     (np_count),
+      .empty     (queue_empty[1]),
       .ecc       (queue_ecc[1])
   );
 
@@ -409,6 +452,7 @@ module lrc_rx_store
       .head_late (cpl_head_late),
       .pop       (cpl_head_pop),
       .count     (cpl_count),
+      .empty     (queue_empty[2]),
       .ecc       (queue_ecc[2])
   );
 
@@ -428,6 +472,7 @@ module lrc_rx_store
       .head_late (plain_head_late[2]),
       .pop       (reject_pop),
       .count     (reject_count),
+      .empty     (queue_empty[3]),
       .ecc       (queue_ecc[3])
   );
 
@@ -447,6 +492,7 @@ module lrc_rx_store
       .head_late (plain_head_late[3]),
       .pop       (message_valid),
       .count     (message_count),
+      .empty     (queue_empty[4]),
       .ecc       (queue_ecc[4])
   );
 
@@ -501,7 +547,7 @@ module lrc_rx_store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_push <= 1'b0;
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       return_push <= 1'b0;
     end else begin
       return_push <= posted_head_pop && hdr_has_data(
@@ -524,7 +570,7 @@ module lrc_rx_store
   assign posted_head_valid = posted_queue_valid && return_room;
   // A ring below 32 KB wraps its positions below the width of ring_ptr_t, so
   // the distance is taken at the ring's own width.
-  assign free_distance = posted_ring_free_ptr[RING_POS_BITS-1:0] -
+  assign free_distance = free_ptr[RING_POS_BITS-1:0] -
       return_head.end_ptr[RING_POS_BITS-1:0];
   assign return_pop = return_valid && free_distance <= RING_POS_BITS'(RING_DWS_POSTED);
 
@@ -534,7 +580,7 @@ module lrc_rx_store
   ) u_data_return (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (drain.link_reset),
+      .flush    (drain_q.link_reset),
       .in_valid (return_push),
       .in_ready (return_in_ready),
       .in_data  (return_push_data),
@@ -549,13 +595,13 @@ module lrc_rx_store
   // ===========================================================================
   reject_entry_t reject_head;
   assign reject_head = reject_head_bits;
-  assign cpl_request_valid = reject_valid && !drain.drain;
+  assign cpl_request_valid = reject_valid && !drain_q.drain;
   assign reject_pop = cpl_request_valid && cpl_request_ready;
 
   always_comb begin
     cpl_request = '0;
     cpl_request.hdr.fmt_type = reject_head.locked ? FT_CPLLK : FT_CPL;
-    cpl_request.hdr.completer_id = settings.requester_id;
+    cpl_request.hdr.completer_id = settings_q.requester_id;
     cpl_request.hdr.requester_id = reject_head.requester_id;
     cpl_request.hdr.tag = reject_head.tag;
     cpl_request.hdr.ido = reject_head.ido;
@@ -650,9 +696,13 @@ module lrc_rx_store
   // RECEIVE CREDITS
   // ===========================================================================
   // The posted pop arrives late, so it only picks between two sums made ahead.
-  logic [7:0] p_hdr_base;
-
+  // The check stage keeps its own copy of these counters from the same sums.
   assign p_hdr_base = p_hdr_alloc + p_hdr_dropped + 8'(message_valid);
+  assign p_data_next = p_data_alloc + p_data_dropped +
+      (return_pop ? 12'(return_head.credits) : 12'd0);
+  assign np_hdr_base = np_hdr_alloc + np_hdr_dropped;
+  assign np_data_base = np_data_alloc + np_data_dropped;
+  assign reject_credits = reject_head.data_credits;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -660,24 +710,21 @@ module lrc_rx_store
       p_data_alloc  <= P_DATA_CREDITS;
       np_hdr_alloc  <= NP_HDR_CREDITS;
       np_data_alloc <= 12'(NP_DATA_CREDITS);
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       p_hdr_alloc   <= P_HDR_CREDITS;
       p_data_alloc  <= P_DATA_CREDITS;
       np_hdr_alloc  <= NP_HDR_CREDITS;
       np_data_alloc <= 12'(NP_DATA_CREDITS);
     end else begin
       p_hdr_alloc <= posted_head_pop ? p_hdr_base + 8'd1 : p_hdr_base;
-      p_data_alloc <= p_data_alloc + p_data_dropped +
-          (return_pop ? 12'(return_head.credits) : 12'd0);
-      np_hdr_alloc <= np_hdr_alloc + np_hdr_dropped + 8'(np_credit_return) + 8'(reject_pop);
-      np_data_alloc <= np_data_alloc + np_data_dropped +
-          (reject_pop ? 12'(reject_head.data_credits) : 12'd0);
+      p_data_alloc <= p_data_next;
+      np_hdr_alloc <= np_hdr_base + 8'(np_credit_return) + 8'(reject_pop);
+      np_data_alloc <= np_data_base + (reject_pop ? 12'(reject_credits) : 12'd0);
     end
   end
 
-
-  assign store_empty = event_q == '0 && posted_count == '0 && np_count == '0 && cpl_count == '0 &&
-      reject_count == '0 && message_count == '0;
+  // Each queue is empty when its front, reads and RAM are, which takes no count adders
+  assign store_empty = event_q == '0 && queue_empty == '1;
 
   // ===========================================================================
   // ASSERTIONS
@@ -711,16 +758,16 @@ module lrc_rx_store
   // ECRC results are back for every TLP that needs one
   for (genvar slot = 0; slot < ARRIVALS; slot++) begin : g_ecrc_check
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || flush)
-        event_q[slot].valid && event_q[slot].ecrc_check |-> ecrc_valid[event_q[slot].lane]);
+        event_q[slot].valid && event_q[slot].ecrc_check |-> lane_valid[event_q[slot].lane]);
   end
   // the order side pops only valid heads
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       posted_head_pop |-> posted_head_valid);
   // a registered pop always finds room in the data credit FIFO
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain_q.link_reset)
       return_push |-> return_in_ready);
   // the data credit kept back leaves a write's end and the free pointer less than a ring apart
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain.link_reset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || drain_q.link_reset)
       return_valid |-> free_distance != RING_POS_BITS'(RING_DWS_POSTED));
 `endif
 
