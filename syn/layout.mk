@@ -13,18 +13,18 @@ export CORE_AREA          = 1.08 1.08 98.28 98.28
 else ifneq ($(filter lrc_cfg,$(LRC_UNIT)),)
 export DIE_AREA           = 0 0 70.2 70.2
 export CORE_AREA          = 1.08 1.08 69.12 69.12
-else ifneq ($(LRC_DIE_SIDE),)
+else ifneq ($(if $(LRC_BLOCKS),,$(LRC_DIE_SIDE)),)
 # Sized by scripts/pnr.sh from the port bits of the flow's synthesis, where
-# they need more die edge than a core at 40 % utilization gives
+# they need more die edge than a core at 40 % utilization gives. A unit with
+# blocks keeps the utilization below, because that synthesis has the blocks
+# as black boxes and its area leaves them out.
 export DIE_AREA           = 0 0 $(LRC_DIE_SIDE) $(LRC_DIE_SIDE)
-export CORE_AREA          = $(lrc_core_inset) $(lrc_core_inset) \
-                            $(shell awk "BEGIN { print $(LRC_DIE_SIDE) - $(lrc_core_inset) }") \
-                            $(shell awk "BEGIN { print $(LRC_DIE_SIDE) - $(lrc_core_inset) }")
+export CORE_AREA          = 1.08 1.08 \
+                            $(shell awk "BEGIN { print $(LRC_DIE_SIDE) - 1.08 }") \
+                            $(shell awk "BEGIN { print $(LRC_DIE_SIDE) - 1.08 }")
 else
 export CORE_UTILIZATION   = 40
 endif
-# A unit with blocks keeps room for its core ring (see BLOCKS)
-lrc_core_inset = $(if $(LRC_BLOCKS),2.7,1.08)
 export PLACE_DENSITY      = 0.50
 
 # TIMING REPAIR
