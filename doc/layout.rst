@@ -117,6 +117,12 @@ die edge. A unit that would not fit gets a square die sized for its pins with
 about 15 % to spare, and a core 1.08 µm inside it. The others keep a core
 utilization of 40 %.
 
+A unit with blocks always takes a core at 40 % utilization. The floorplan
+step counts the blocks in it, while the die sized for pins comes from the
+synthesis area of the unit's own logic, in which the blocks are black boxes.
+``lrc_dl_rx`` gets a core of 53,854 µm² (a die of about 237 µm a side), whose
+edge takes far more pins than its 3,632 port bits.
+
 .. list-table::
    :header-rows: 1
 
@@ -195,6 +201,38 @@ blocks connects every macro on M5 and M6 only, which would leave a memory
 macro in the unit's logic unpowered. Inside a block the memory macros connect
 to the block's M5 straps in the same way. The unit's core keeps 2.5 µm from
 the die edge (``CORE_MARGIN``) for its core ring.
+
+Block clocks
+~~~~~~~~~~~~
+
+A block reaches its registers through its own clock tree, whose delay its
+timing model gives as ``min_clock_tree_path`` and ``max_clock_tree_path``.
+The clock tree step builds one tree for the block clock pins and one for the
+unit's own registers, and balances the two on the average register arrival
+against the block pin arrival plus that delay. A block's first register can
+then see the clock well after the unit's first register, to which the input
+delays are tied, and every unit input that goes straight into the block
+needs hold buffers at the block's pins.
+
+``syn/layout_cts.tcl`` therefore aligns the block clocks right after the
+tree is built, in units with blocks only:
+
+- The first register inside a block is taken to see the clock at the block
+  pin arrival plus the block's ``min_clock_tree_path`` at that corner, read
+  from its abstract.
+- While every block's first register still sees the clock at least one delay
+  step after the unit's first flip-flop, at both corners, a buffer
+  (``BUFx6f``) is put ahead of the subtree that holds that flip-flop and no
+  block clock pin. One step is about 10 ps at BC and 19 ps at WC.
+- A block whose first register would then see the clock before the unit's
+  first flip-flop at either corner gets such buffers at its own clock pin,
+  so the input reference stays the first register of the whole unit.
+
+The inserted buffers are named ``lrc_clock_delay_<n>``, and
+``lrc_block_clocks.rpt`` lists them and the remaining lag of each block at
+each corner. ``lrc_port_delays.rpt`` gives the same lags at each timing
+repair. Units without blocks do not take this step, and their flow is the
+same as before.
 
 Both grids have so far been run only up to the power grid step, and the flow
 has its own connectivity check of that step turned off (KI-105):
@@ -776,15 +814,12 @@ and its abstract serves all three lanes of the unit.
 Clock tree of ``lrc_dl_rx``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The last unit-level run of ``lrc_dl_rx`` stopped in the clock tree step,
-when detailed placement could not place 32 hold buffers (DPL-0036). We read
-the database that the step left (``4_1_error.odb``) again in OpenROAD with
+The unit level of ``lrc_dl_rx`` has stopped in the clock tree step in two
+runs, both times when detailed placement could not place hold buffers
+(DPL-0036). The earlier run, on earlier sources, left 32 buffers unplaced.
+We read the database that it left (``4_1_error.odb``) again in OpenROAD with
 the unit's SDC and the block abstracts:
 
-- The block timing models carry the clock delay inside each block as
-  ``min_clock_tree_path`` and ``max_clock_tree_path`` (100.2 to 127.9 ps at
-  WC for the LCRC lane). The clock tree command has an option to ignore them
-  (``-no_insertion_delay``), which the flow does not pass.
 - The step built one tree for the four block clock pins and one for the
   1,042 registers of the unit, and put four delay buffers ahead of the
   registers' tree to balance the two.
@@ -796,17 +831,29 @@ the unit's SDC and the block abstracts:
   while the block's timing model asks them to hold until 391.4 ps at BC.
   Hold repair found 558 endpoints of this kind (worst -116.3 ps), and the
   buffers it added crowd the block pins.
+- The clock tree step alone, run again on the same placement with buffers
+  at most 20 µm apart (``CTS_BUF_DISTANCE=20``) as a trial, cut the WC skew
+  of the unit's registers to 63.4 ps, but the worst hold slack at the
+  ``link_rx`` pins grew to -171.5 ps and detailed placement failed again.
 
-The clock tree step alone was then run again on the same placement with
-buffers at most 20 µm apart (``CTS_BUF_DISTANCE=20``), as a trial outside
-``make pnr``. The WC skew of the unit's registers fell to 63.4 ps, but the
-worst hold slack at the ``link_rx`` pins of the frame block grew to
--171.5 ps on the same 558 endpoints, and detailed placement failed again
-(DPL-0036). The input delays are tied to the first register of the unit's
-own logic, while the registers inside a block see the clock later by the
-block's own clock delay, and the finer tree did not close that gap. A next
-attempt needs the tree to reach the block pins earlier by that delay, or room
-for the hold buffers next to the block pins. It has not been run.
+The run of this version, with both blocks laid out again and the flow as
+before the block clock alignment, built the same two trees (4 block pins,
+1,042 registers) with 3 delay buffers. The macro tree reached the four block
+pins through two levels over a sink region of 140 by 169 µm, with an average
+wire of 366 µm to each pin. The input reference was ``u_dllp.event_q[57]``
+(245.6 ps at BC), the latest register saw the clock after 540.9 ps at WC,
+and the WC skew over all clock pins was 246.6 ps. Hold repair found 1,147
+endpoints in violation (worst -122.1 ps), added 3,279 buffers and still left
+-4.0 ps at ``u_frame/link_rx_valid``. Detailed placement then could not
+place one of them (DPL-0036). Setup repair left -26.0 ps on the
+``rx_stream`` outputs at that point.
+
+The block clock alignment (Block clocks, above) is meant to make the
+frame's first register and the unit's first flip-flop see the clock within
+one delay step, so that the ``link_rx`` inputs meet hold at the block with
+few or no buffers. The
+skew of the unit's own registers is not changed by it, and the input paths
+into its late registers still take hold buffers.
 
 Runs
 ----
@@ -876,6 +923,12 @@ All runs below used the RTL of this version unless said otherwise.
   kept. With the three LCRC lanes in its own logic the unit level would have
   had about 55,000 cells (split above), and its netlist would have carried
   the parameter list of the frame's black box, which OpenROAD does not read.
+- ``lrc_dl_rx`` on this version with the flow before the block clock
+  alignment (``LRC_PNR_ONLY=lrc_dl_rx LRC_PNR_CORES=3 make pnr``): both
+  blocks routed with the cells and slack of the table (the LCRC lane in 37
+  minutes, the frame block in 64 on a loaded machine). The unit level
+  stopped in the clock tree step (DPL-0036, one hold buffer not placed), see
+  Clock tree of ``lrc_dl_rx``.
 - ``lrc_dl_rx``, two-level with ``lrc_crc32_lane`` and ``lrc_dl_rx_frame`` as
   blocks (``LRC_PNR_ONLY=lrc_dl_rx make pnr``), three times on earlier
   sources with ``rst_n`` false-pathed. Each run laid out both blocks again,

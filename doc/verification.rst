@@ -1912,19 +1912,19 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        tracker's unit notes).
    * - KI-84
      - ``lrc_dl_rx`` is not laid out. Its two blocks (the LCRC lane and
-       ``lrc_dl_rx_frame``) route clean and meet setup and hold, but the unit
-       level stopped in the power grid step twice (PDN-0006 with the blocks
-       routed to M7, PDN-0351 with the flow's block grids) and then in the
-       clock tree step (DPL-0036, WC skew 139.2 ps, 32 hold buffers not
-       placed) with a 2.5 µm core margin.
+       ``lrc_dl_rx_frame``) route clean and meet setup and hold. The unit
+       level stopped in the clock tree step in the run of this version
+       (DPL-0036, 3,279 hold buffers for 1,147 endpoints, worst -122.1 ps
+       before repair), as in the run before it on earlier sources.
      - not built
-     - The block timing models carry the clock delay inside each block, and
-       the clock tree step uses it. The block clock pins are still reached
-       late through long wires, so every unit input that goes straight into
-       a block needs about 120 ps of hold buffers at BC (layout notes). A
-       trial with a finer buffered tree made it worse (-171.5 ps). The port
-       delays refer to the first register of the unit's own logic, which the
-       clock reaches well before the registers inside the blocks.
+     - The clock tree step balanced the block clock delay on average only,
+       so the registers inside the frame block saw the clock after the
+       unit's first register, to which the input delays are tied, and the
+       ``link_rx`` inputs needed hold buffers at the block pins. The WC skew
+       over all clock pins was 246.6 ps. ``syn/layout_cts.tcl`` now
+       aligns each block's first register with the unit's first flip-flop
+       after the tree is built. The unit level has not been run to the end
+       with it (layout notes).
    * - KI-86
      - ``.ci/run`` installs ccache with ``apt-get`` when it is missing, so a CI
        machine without ccache needs package access and root or sudo without a
