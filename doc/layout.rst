@@ -848,12 +848,34 @@ endpoints in violation (worst -122.1 ps), added 3,279 buffers and still left
 place one of them (DPL-0036). Setup repair left -26.0 ps on the
 ``rx_stream`` outputs at that point.
 
-The block clock alignment (Block clocks, above) is meant to make the
-frame's first register and the unit's first flip-flop see the clock within
-one delay step, so that the ``link_rx`` inputs meet hold at the block with
-few or no buffers. The
-skew of the unit's own registers is not changed by it, and the input paths
-into its late registers still take hold buffers.
+We then ran the clock tree step alone on the placement of that run with the
+block clock alignment, as a trial outside ``make pnr``:
+
+- The alignment put 3 delay buffers ahead of the registers' subtree and 6 at
+  the lane clock pins. It stopped at WC, where the worst block lag fell
+  within one step. The block pins hang on long wires, whose delay is the
+  same at both corners, while the registers' subtree is mostly cells, which
+  are about twice as fast at BC, so at BC the blocks still lag.
+- With the input reference at ``u_dllp.event_q[57]`` (275.3 ps at BC), the
+  first register of the frame block saw the clock 17.7 ps later at WC and
+  49.3 ps later at BC, and those of the lanes -0.9 to 27.7 ps later at WC
+  and 21.1 to 53.1 ps later at BC.
+- Hold repair found 1,020 endpoints in violation (TNS -8,677.8 ps against
+  -24,451.3 ps without the alignment), added 1,921 buffers and reached
+  +2.8 ps at ``u_frame/link_rx_valid``, short of the 10 ps margin.
+- Detailed placement placed every cell, so the step passed. Setup repair
+  left -27.3 ps on the ``rx_stream`` outputs, which the repair after global
+  routing takes up again.
+
+An earlier trial put the buffers for the lanes at the block origin instead
+of at the clock pin and gave nearly the same figures (1,974 hold buffers,
++1.7 ps). The rest of the flow after the trial had not finished when these
+notes were written, so the unit has no routed result.
+
+The worst hold path before repair (-124.2 ps) runs from an input to
+``settings_q[37]`` in the unit's own logic, whose clock arrives late in the
+registers' subtree. The alignment does not change the skew inside that
+subtree.
 
 Runs
 ----

@@ -1923,8 +1923,10 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        ``link_rx`` inputs needed hold buffers at the block pins. The WC skew
        over all clock pins was 246.6 ps. ``syn/layout_cts.tcl`` now
        aligns each block's first register with the unit's first flip-flop
-       after the tree is built. The unit level has not been run to the end
-       with it (layout notes).
+       after the tree is built. In a trial of the clock tree step on the
+       same placement, hold repair then needed 1,921 buffers, reached
+       +2.8 ps and placed, but the frame block still lags by 49.3 ps at BC,
+       and the unit level has not been routed with it (layout notes).
    * - KI-86
      - ``.ci/run`` installs ccache with ``apt-get`` when it is missing, so a CI
        machine without ccache needs package access and root or sudo without a

@@ -115,8 +115,8 @@ proc lrc_before_repair { } {
 # corner. A block whose first register would see the clock before it is
 # delayed at its own clock pin, so that the input reference stays the first
 # register of the whole unit.
-set lrc_clock_delay_cell BUFx6f_ASAP7_75t_R
-set lrc_clock_delay_count 0
+set ::lrc_clock_delay_cell BUFx6f_ASAP7_75t_R
+set ::lrc_clock_delay_count 0
 
 proc lrc_clock_arrival { pin corner } {
   sta::redirect_string_begin
@@ -239,13 +239,16 @@ proc lrc_register_subtree { flop shared } {
 
 proc lrc_delay_clock { load } {
   set instance [sta::sta_to_db_inst [get_cells -of_objects $load]]
-  lassign [$instance getLocation] x y
+  set terminal [$instance findITerm [get_property $load lib_pin_name]]
+  lassign [$terminal getAvgXY] placed x y
+  if { !$placed } {
+    lassign [$instance getLocation] x y
+  }
   set micron [[ord::get_db_block] getDbUnitsPerMicron]
   set name lrc_clock_delay_$::lrc_clock_delay_count
   insert_buffer -buffer_cell $::lrc_clock_delay_cell -buffer_name $name \
     -net_name ${name}_net -load_pins $load \
     -location [list [expr { double($x) / $micron }] [expr { double($y) / $micron }]]
-  [[ord::get_db_block] findNet ${name}_net] setSigType CLOCK
   incr ::lrc_clock_delay_count
   estimate_parasitics -placement
 }
