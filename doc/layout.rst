@@ -220,8 +220,8 @@ tree is built, in units with blocks only:
 - The first register inside a block is taken to see the clock at the block
   pin arrival plus the block's ``min_clock_tree_path`` at that corner, read
   from its abstract.
-- While every block's first register still sees the clock at least one delay
-  step after the unit's first flip-flop, at both corners, a buffer
+- While the latest block's first register still sees the clock more than
+  one delay step after the unit's first flip-flop, at both corners, a buffer
   (``BUFx6f``) is put ahead of the subtree that holds that flip-flop and no
   block clock pin. One step is about 10 ps at BC and 19 ps at WC.
 - A block whose first register would then see the clock before the unit's

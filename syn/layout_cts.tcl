@@ -110,11 +110,12 @@ proc lrc_before_repair { } {
 # the unit's first register, which the input delays are tied to. Every unit
 # input that goes straight into such a block then needs hold buffers next to
 # the block's pins. Right after the tree is built, the unit's own registers
-# are delayed at the root of their subtree until no block register is
-# reached more than one delay step after the first of them, at either
-# corner. A block whose first register would see the clock before it is
-# delayed at its own clock pin, so that the input reference stays the first
-# register of the whole unit.
+# are delayed at the root of their subtree until the latest block's first
+# register sees the clock within one delay step of the unit's first register
+# at one corner. That is WC in practice, because the block pins hang on long
+# wires whose delay does not shrink at BC. A block whose first register would
+# see the clock before the unit's first register is delayed at its own clock
+# pin, so that the input reference stays the first register of the unit.
 set ::lrc_clock_delay_cell BUFx6f_ASAP7_75t_R
 set ::lrc_clock_delay_count 0
 
