@@ -124,12 +124,18 @@ area from ``synth_stat.txt``. Where the ports need more die edge than a core
 at 40 % gives (port bits × 1.15 / 40 µm of side against the square root of
 the area over 0.40 plus the core margin), the design gets a square die of
 that side in whole rows of 0.27 µm (``LRC_DIE_SIDE``), with the core 1.08 µm
-inside it, or 2.7 µm for a unit with blocks. ``die.txt`` in the work folder
+inside it. ``die.txt`` in the work folder
 gives the port bits, the area, the cell count and the side, or ``-`` where
 the utilization sets the die. A design of more than 60,000 cells
 (``LRC_PNR_MAX_CELLS``) is not laid out and its row fails, because one run
 takes about 0.3 GB per 1,000 cells and a larger one would exhaust a machine
 of 24 GB.
+
+A unit with blocks always takes a core at 40 % utilization. The floorplan
+step counts the blocks in it, while the die sized for pins comes from the
+synthesis area of the unit's own logic, in which the blocks are black boxes.
+``lrc_dl_rx`` gets a core of 53,854 µm² (a die of about 237 µm a side), whose
+edge takes far more pins than its 3,632 port bits.
 
 .. list-table::
    :header-rows: 1
@@ -209,6 +215,38 @@ blocks connects every macro on M5 and M6 only, which would leave a memory
 macro in the unit's logic unpowered. Inside a block the memory macros connect
 to the block's M5 straps in the same way. The unit's core keeps 2.5 µm from
 the die edge (``CORE_MARGIN``) for its core ring.
+
+Block clocks
+~~~~~~~~~~~~
+
+A block reaches its registers through its own clock tree, whose delay its
+timing model gives as ``min_clock_tree_path`` and ``max_clock_tree_path``.
+The clock tree step builds one tree for the block clock pins and one for the
+unit's own registers, and balances the two on the average register arrival
+against the block pin arrival plus that delay. A block's first register can
+then see the clock well after the unit's first register, to which the input
+delays are tied, and every unit input that goes straight into the block
+needs hold buffers at the block's pins.
+
+``syn/layout_cts.tcl`` therefore aligns the block clocks right after the
+tree is built, in units with blocks only:
+
+- The first register inside a block is taken to see the clock at the block
+  pin arrival plus the block's ``min_clock_tree_path`` at that corner, read
+  from its abstract.
+- While the latest block's first register still sees the clock more than
+  one delay step after the unit's first flip-flop, at both corners, a buffer
+  (``BUFx6f``) is put ahead of the subtree that holds that flip-flop and no
+  block clock pin. One step is about 10 ps at BC and 19 ps at WC.
+- A block whose first register would then see the clock before the unit's
+  first flip-flop at either corner gets such buffers at its own clock pin,
+  so the input reference stays the first register of the whole unit.
+
+The inserted buffers are named ``lrc_clock_delay_<n>``, and
+``lrc_block_clocks.rpt`` lists them and the remaining lag of each block at
+each corner. ``lrc_port_delays.rpt`` gives the same lags at each timing
+repair. Units without blocks do not take this step, and their flow is the
+same as before.
 
 Both grids have so far been run only up to the power grid step, and the flow
 has its own connectivity check of that step turned off (KI-105):
@@ -957,15 +995,12 @@ and its abstract serves all three lanes of the unit.
 Clock tree of ``lrc_dl_rx``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The last unit-level run of ``lrc_dl_rx`` stopped in the clock tree step,
-when detailed placement could not place 32 hold buffers (DPL-0036). We read
-the database that the step left (``4_1_error.odb``) again in OpenROAD with
+The unit level of ``lrc_dl_rx`` has stopped in the clock tree step in two
+runs, both times when detailed placement could not place hold buffers
+(DPL-0036). The earlier run, on earlier sources, left 32 buffers unplaced.
+We read the database that it left (``4_1_error.odb``) again in OpenROAD with
 the unit's SDC and the block abstracts:
 
-- The block timing models carry the clock delay inside each block as
-  ``min_clock_tree_path`` and ``max_clock_tree_path`` (100.2 to 127.9 ps at
-  WC for the LCRC lane). The clock tree command has an option to ignore them
-  (``-no_insertion_delay``), which the flow does not pass.
 - The step built one tree for the four block clock pins and one for the
   1,042 registers of the unit, and put four delay buffers ahead of the
   registers' tree to balance the two.
@@ -977,17 +1012,51 @@ the unit's SDC and the block abstracts:
   while the block's timing model asks them to hold until 391.4 ps at BC.
   Hold repair found 558 endpoints of this kind (worst -116.3 ps), and the
   buffers it added crowd the block pins.
+- The clock tree step alone, run again on the same placement with buffers
+  at most 20 µm apart (``CTS_BUF_DISTANCE=20``) as a trial, cut the WC skew
+  of the unit's registers to 63.4 ps, but the worst hold slack at the
+  ``link_rx`` pins grew to -171.5 ps and detailed placement failed again.
 
-The clock tree step alone was then run again on the same placement with
-buffers at most 20 µm apart (``CTS_BUF_DISTANCE=20``), as a trial outside
-``make pnr``. The WC skew of the unit's registers fell to 63.4 ps, but the
-worst hold slack at the ``link_rx`` pins of the frame block grew to
--171.5 ps on the same 558 endpoints, and detailed placement failed again
-(DPL-0036). The input delays are tied to the first register of the unit's
-own logic, while the registers inside a block see the clock later by the
-block's own clock delay, and the finer tree did not close that gap. A next
-attempt needs the tree to reach the block pins earlier by that delay, or room
-for the hold buffers next to the block pins. It has not been run.
+The run of this version, with both blocks laid out again and the flow as
+before the block clock alignment, built the same two trees (4 block pins,
+1,042 registers) with 3 delay buffers. The macro tree reached the four block
+pins through two levels over a sink region of 140 by 169 µm, with an average
+wire of 366 µm to each pin. The input reference was ``u_dllp.event_q[57]``
+(245.6 ps at BC), the latest register saw the clock after 540.9 ps at WC,
+and the WC skew over all clock pins was 246.6 ps. Hold repair found 1,147
+endpoints in violation (worst -122.1 ps), added 3,279 buffers and still left
+-4.0 ps at ``u_frame/link_rx_valid``. Detailed placement then could not
+place one of them (DPL-0036). Setup repair left -26.0 ps on the
+``rx_stream`` outputs at that point.
+
+We then ran the clock tree step alone on the placement of that run with the
+block clock alignment, as a trial outside ``make pnr``:
+
+- The alignment put 3 delay buffers ahead of the registers' subtree and 6 at
+  the lane clock pins. It stopped at WC, where the worst block lag fell
+  within one step. The block pins hang on long wires, whose delay is the
+  same at both corners, while the registers' subtree is mostly cells, which
+  are about twice as fast at BC, so at BC the blocks still lag.
+- With the input reference at ``u_dllp.event_q[57]`` (275.3 ps at BC), the
+  first register of the frame block saw the clock 17.7 ps later at WC and
+  49.3 ps later at BC, and those of the lanes -0.9 to 27.7 ps later at WC
+  and 21.1 to 53.1 ps later at BC.
+- Hold repair found 1,020 endpoints in violation (TNS -8,677.8 ps against
+  -24,451.3 ps without the alignment), added 1,921 buffers and reached
+  +2.8 ps at ``u_frame/link_rx_valid``, short of the 10 ps margin.
+- Detailed placement placed every cell, so the step passed. Setup repair
+  left -27.3 ps on the ``rx_stream`` outputs, which the repair after global
+  routing takes up again.
+
+An earlier trial put the buffers for the lanes at the block origin instead
+of at the clock pin and gave nearly the same figures (1,974 hold buffers,
++1.7 ps). The rest of the flow after the trial had not finished when these
+notes were written, so the unit has no routed result.
+
+The worst hold path before repair (-124.2 ps) runs from an input to
+``settings_q[37]`` in the unit's own logic, whose clock arrives late in the
+registers' subtree. The alignment does not change the skew inside that
+subtree.
 
 Runs
 ----
@@ -1057,6 +1126,12 @@ All runs below used the RTL of this version unless said otherwise.
   kept. With the three LCRC lanes in its own logic the unit level would have
   had about 55,000 cells (split above), and its netlist would have carried
   the parameter list of the frame's black box, which OpenROAD does not read.
+- ``lrc_dl_rx`` on this version with the flow before the block clock
+  alignment (``LRC_PNR_ONLY=lrc_dl_rx LRC_PNR_CORES=3 make pnr``): both
+  blocks routed with the cells and slack of the table (the LCRC lane in 37
+  minutes, the frame block in 64 on a loaded machine). The unit level
+  stopped in the clock tree step (DPL-0036, one hold buffer not placed), see
+  Clock tree of ``lrc_dl_rx``.
 - ``lrc_dl_rx``, two-level with ``lrc_crc32_lane`` and ``lrc_dl_rx_frame`` as
   blocks (``LRC_PNR_ONLY=lrc_dl_rx make pnr``), three times on earlier
   sources with ``rst_n`` false-pathed. Each run laid out both blocks again,
