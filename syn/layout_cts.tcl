@@ -335,6 +335,7 @@ if { [llength [lindex [lrc_clock_sinks] 0]] > 0 && [info commands lrc_flow_clock
   }
 }
 
-# Repair sees the reset release through the recovery and removal checks
-set sta_recovery_removal_checks_enabled 1
+# Repair sees the reset release through the recovery and removal checks. The
+# flow sources this file inside a procedure, so the variable is named globally.
+set ::sta_recovery_removal_checks_enabled 1
 source [file join [file dirname [info script]] layout_repair.tcl]

@@ -31,7 +31,7 @@ foreach {name bound scene} {internal_setup_ws max WC internal_hold_ws min BC} {
 # RESET RELEASE
 # Recovery at WC and removal at BC on the asynchronous pins of the registers.
 # A design with a reset input and no such path reports none, which fails.
-set sta_recovery_removal_checks_enabled 1
+set ::sta_recovery_removal_checks_enabled 1
 if { [llength [get_ports -quiet rst_n]] == 0 } {
   puts $report_file "reset_port none"
 } else {
