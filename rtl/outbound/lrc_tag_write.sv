@@ -35,13 +35,13 @@ module lrc_tag_write
     input logic complete_ok,  // SC without EP
     output logic [TAG_INDEX_BITS-1:0] query_tag,
     input logic tag_complete,
-    output logic consume_valid,
+    output logic consume_valid,  // registered, a cycle after the answer
     output logic [TAG_INDEX_BITS-1:0] consume_tag,
-    output logic timeout_valid,
+    output logic timeout_valid,  // registered like consume_valid
     output logic [TAG_INDEX_BITS-1:0] timeout_tag,
     input logic report_held,  // the read side reports this cycle
-    output logic timeout_event,
-    output logic stall_event,  // a deadline passed before the data left
+    output logic report_due,  // a report leaves unless report_held
+    output logic stall_due,  // the same report, for a write whose data never left
     // AXI B
     output logic b_valid,
     input logic b_ready,
@@ -335,31 +335,47 @@ module lrc_tag_write
   // ANSWER
   // ===========================================================================
   logic [1:0] answer_resp;
+  logic       consume_now;
+  logic       timeout_now;
 
-  assign query_tag   = tag[answer_slot];
-  assign consume_tag = tag[answer_slot];
-  assign timeout_tag = tag[answer_slot];
+  assign query_tag = tag[answer_slot];
 
   // A B loaded in a drain is SLVERR whatever its done event said, because the
   // drain discards posted writes still queued behind it. Only a B already on
   // the channel keeps its response.
   always_comb begin
-    answer_resp   = resp[answer_slot];
-    consume_valid = 1'b0;
-    timeout_valid = 1'b0;
+    answer_resp = resp[answer_slot];
+    consume_now = 1'b0;
+    timeout_now = 1'b0;
     if (parked[answer_slot]) begin
       if (discard[answer_slot]) begin
         answer_resp = AXI_RESP_SLVERR;
       end else if (tag_done[answer_slot]) begin
-        consume_valid = answer;
-        answer_resp   = np_ok[np_index(tag[answer_slot])] ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+        consume_now = answer;
+        answer_resp = np_ok[np_index(tag[answer_slot])] ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
       end else begin
-        timeout_valid = answer;
-        answer_resp   = AXI_RESP_SLVERR;
+        timeout_now = answer;
+        answer_resp = AXI_RESP_SLVERR;
       end
     end
     if (drain.drain) begin
       answer_resp = AXI_RESP_SLVERR;
+    end
+  end
+
+  // The end of a parked write follows BREADY, so it reaches the table a
+  // cycle later, and no path runs from b_ready to an output.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      consume_valid <= 1'b0;
+      consume_tag   <= '0;
+      timeout_valid <= 1'b0;
+      timeout_tag   <= '0;
+    end else begin
+      consume_valid <= consume_now && !drain.link_reset;
+      consume_tag   <= tag[answer_slot];
+      timeout_valid <= timeout_now && !drain.link_reset;
+      timeout_tag   <= tag[answer_slot];
     end
   end
 
@@ -383,23 +399,19 @@ module lrc_tag_write
   // One expired write is reported per cycle, lowest slot first. Candidates
   // are registered, and the slot reported now is masked out of the next set.
   logic [SLOTS-1:0] report_candidates;
+  logic [SLOTS-1:0] report_first;
   logic [SLOTS-1:0] report_mask;
 
-  always_comb begin
-    report_mask = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (report_candidates[s]) begin
-        report_mask    = '0;
-        report_mask[s] = !report_held;
-      end
-    end
-  end
+  assign report_first = report_candidates & (~report_candidates + SLOTS'(1));
+  assign report_mask  = report_held ? '0 : report_first;
 
-  assign timeout_event = report_mask != '0;
+  // The read side's report is applied outside, so that the outputs come
+  // from registers alone.
+  assign report_due = report_candidates != '0;
 
   // A write without its done event at the deadline still holds W data that
   // cannot leave, so only containment can answer it.
-  assign stall_event   = (report_mask & ~done_seen) != '0;
+  assign stall_due = (report_first & ~done_seen) != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -484,13 +496,13 @@ module lrc_tag_write
       park_expire |-> park_valid && !np_head_valid && np_valid && np_discard);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      consume_valid |-> tag_complete);
+      consume_now |-> tag_complete);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pair |-> live[park_slot] && !has_tag[park_slot]);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      timeout_event |-> !report_held);
+      report_mask != '0 |-> report_due && !report_held);
 `endif
 
 endmodule
