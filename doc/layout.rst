@@ -228,7 +228,7 @@ take) are listed:
    * - ``lrc_rx_tl``
      - ``lrc_rx_parse``, ``lrc_rx_header``, ``lrc_rx_store``
    * - ``lrc_tag_tracker``
-     - ``lrc_tag_table``, ``lrc_tag_read``, ``lrc_tag_write``
+     - ``lrc_tag_write``, ``lrc_tag_table_query``, ``lrc_tag_table_release``
    * - ``lrc_axi_out``
      - ``lrc_axi_out_park``
    * - ``lrc_dl_rx``
@@ -238,8 +238,8 @@ Slang leaves the parameters of an instance, and the localparams of its
 module, on the black box, and the netlist reader of OpenROAD stops at a
 parameter list. ``syn/layout_blocks.tcl`` removes them in the unit's
 synthesis, which is why a block must take its defaults in every instance.
-Only the block lists of ``lrc_dl_rx``, ``lrc_dl_tx`` and ``lrc_tx_tl`` have
-been checked against the sizes of their submodules. ``lrc_axi_out_read``, the
+Only the block lists of ``lrc_dl_rx``, ``lrc_dl_tx``, ``lrc_tx_tl`` and
+``lrc_tag_tracker`` have been checked against the sizes of their submodules. ``lrc_axi_out_read``, the
 largest part of ``lrc_axi_out``, takes a type parameter and stays in the
 unit's own logic.
 
@@ -441,6 +441,195 @@ No layout of ``lrc_dl_tx`` or of its blocks has been run.
 blocks. Three of them have more port bits than a core at 40 % utilization is
 likely to give pin positions, and two have port paths without a register
 (KI-112).
+
+Split of ``lrc_tag_tracker``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow's synthesis step of ``lrc_tag_tracker`` with
+``SYNTH_MINIMUM_KEEP_SIZE=0`` keeps every submodule and gives 425,256 cells
+(58,800 µm², sixteen register-file macros, all in the tag table). The cells
+of a part include its submodules, and its ports are those of its module in
+that netlist. Each part was then timed alone in OpenSTA on the same netlist,
+linked as the top design under ``syn/constraint.sdc``. The SDC names none of
+these modules, so every port gets the default half cycle, as in a block run.
+The table gives the worst input-to-output path and the worst other port path
+(input to register or register to output), as slack in picoseconds before
+placement, with its logic levels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 25 25
+
+   * - Part
+     - Cells
+     - Ports in / out (bits)
+     - Input to output
+     - Other port paths
+   * - ``lrc_tag_table``
+     - 138,971
+     - 2,904 / 524
+     - -878.9, 21, ``cpl_release_tag`` to ``complete_valid``
+     - -567.8, 35, ``cpl_release_tag`` to ``room_fits``
+   * - ``lrc_tag_table_query``, with the two ring base tables in flops
+     - 37,874
+     - 609 / 41
+     - -368.7, 11, ``b_query_tag`` to ``b_complete``
+     - +504.5 in, +658.4 out
+   * - ``lrc_tag_table_release``, with four tables in flops
+     - 35,655
+     - 2,404 / 196
+     - +1.9, 9, ``settings`` to ``retry_left``
+     - +524.2 in, +182.3 out
+   * - ``lrc_tag_table_decide`` (no clock)
+     - 12,113
+     - 3,776 / 286
+     - every path
+     - -
+   * - ``lrc_tag_table_free``, with its FIFO
+     - 11,766
+     - 260 / 18
+     - -369.2, 8, ``to_free`` to ``collect_tag``
+     - +248.1 in
+   * - ``lrc_tag_table_finish``
+     - 8,385
+     - 843 / 774
+     - -653.8, 15, ``b_timeout_tag`` to ``expire_now``
+     - -
+   * - ``lrc_tag_table_lookup``
+     - 5,296
+     - 3,361 / 9
+     - +24.2, 7, ``settings`` to ``cpl_match``
+     - +494.4 in, +303.8 out
+   * - ``lrc_tag_table_records``
+     - 1,999
+     - 788 / 22
+     - -457.5, 11, ``life`` to ``pop``
+     - +72.9 in, +58.2 out
+   * - own logic of ``lrc_tag_table``
+     - 25,883
+     - -
+     - -
+     - -
+   * - ``lrc_tag_read``
+     - 239,984
+     - 1,749 / 583
+     - -879.9, 21, ``drain`` to ``query_tag``
+     - -471.3 in, -75.3 out
+   * - ``lrc_tag_order`` (read slots)
+     - 204,961
+     - 714 / 2,025
+     - -756.7, 18, ``retire_slot`` to ``offer_valid``
+     - -431.6 in, -23.1 out
+   * - ``lrc_id_order`` of the read slots
+     - 59,908
+     - 378 / 3,541
+     - -652.5, 15, ``in_id`` to ``in_linked``
+     - +183.4 in
+   * - ``lrc_tag_order_fields`` (two tables in flops)
+     - 41,330
+     - 154 / 110
+     - -21.4, 1, ``pick_id`` to ``offer_ticket``
+     - +579.1 in
+   * - ``lrc_tag_order_expiry``
+     - 20,963
+     - 4,386 / 92
+     - -569.1, 12, ``busy_piece`` to ``walk_act``
+     - -284.6 in
+   * - ``lrc_tag_order_first``
+     - 9,912
+     - 267 / 17
+     - -684.4, 15, ``next_slot`` to ``next_first``
+     - +212.2 in
+   * - ``lrc_tag_order_fit``
+     - 5,083
+     - 2,226 / 64
+     - -166.4, 4, ``oldest_open`` to ``fit``
+     - +197.4 in
+   * - own logic of ``lrc_tag_order``
+     - 67,765
+     - -
+     - -
+     - -
+   * - ``lrc_tag_read_out``, with its queues
+     - 23,321
+     - 1,115 / 544
+     - -297.8, 6, ``ring_data`` to ``ring_fail``
+     - +455.5 in
+   * - ``lrc_tag_order_reads`` of the planner
+     - 9,202
+     - 1,793 / 27
+     - none
+     - +471.6 in, +848.9 out
+   * - ``lrc_tag_read_plan``
+     - 2,456
+     - 360 / 140
+     - -814.2, 19, ``offer_ticket`` to ``plan``
+     - +54.8 in, -42.0 out
+   * - ``lrc_tag_write``
+     - 27,780
+     - 154 / 51
+     - none
+     - +73.1 in, 19 levels from ``drain``
+   * - ``lrc_tag_ahead``
+     - 18,137
+     - 649 / 457
+     - -447.3, 10, ``cpl_release`` to ``next_load``
+     - +409.3 in, +259.9 out
+
+The write engine was timed with its answer ends already registered inside it
+(see below), and the other parts as in the present sources, before the
+changes to the query and release stages and to the drain of the write engine.
+
+The earlier block list failed in every respect. ``lrc_tag_table`` and
+``lrc_tag_read`` have about four and seven times the cells that one run can
+take (0.33 GB per 1,000 cells, so 46 GB and 79 GB), and both have port paths
+without a register that miss their half cycles by about 880 ps, so neither
+could meet timing as a block even if it routed. Only ``lrc_tag_write`` was a
+fit, and it had paths from ``b_ready`` and from the read side's report to its
+outputs.
+
+The blocks are now the parts that can be made free of port-to-port paths at
+the boundaries they already have:
+
+- ``lrc_tag_write``. The registers of the ends that follow BREADY moved from
+  the tracker into the engine, and the engine offers its deadline report and
+  stall trigger from registers, which the tracker masks with the read side's
+  report. It keeps its own copy of the drain register, because ``drain``
+  reached the oldest-first pick with 73.1 ps to spare.
+- ``lrc_tag_table_query``. The flag read for the write engine
+  (``b_complete``) is made in the table.
+- ``lrc_tag_table_release``. It gives the retry count, and the table compares
+  it with ``crs_retry_count``.
+
+Every port keeps its cycle, and the unit's ports are unchanged. The unit
+level keeps about 324,000 cells, which no run on this machine can take, so
+``lrc_tag_tracker`` cannot be laid out yet. The other parts cannot be blocks
+as they stand. Most have input-to-output paths because the tracker decides a
+release, a take or a pick in one cycle across several modules, and
+``lrc_tag_order`` and the read slots' ``lrc_id_order`` are each above the
+limit on their own logic. A split that reaches about 35,000 cells per run
+needs the tag flags and their readers (decide, finish, free, records and the
+own logic of the table, about 73,000 cells) and the read slot logic cut at
+registered stage boundaries. That is a change of the tracker's pipeline and
+has not been made. ``lrc_tag_order_reads`` meets the rules but has two
+instances with different parameters, so it cannot be a block.
+
+Congestion of ``lrc_tag_table``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The block run of ``lrc_tag_table`` would need about 46 GB, so we did not run
+it again here. Its netlist shows where the wires go. Of its 138,971 cells,
+about 70,300 are the six tag tables that ``lrc_regfile`` builds from flops
+because each has 4,096 bits or fewer (ring bases 2 x 256 x 13, release and
+cancel lengths 2 x 256 x 6, progress 256 x 9, status 256 x 3). Each is read
+by a 256-to-1 select per bit. The tag flags (ten vectors of 256 bits and a
+seven-bit lower address per tag) are read by tag number in the decision, the
+lookups, the finish slots, the records and the query, so every flag flop
+drives several select trees in other modules. A block routes on M2 to M5
+only, and at 40 % utilization the tag tables and the flag selects spread
+over the whole core, which is the pattern that stopped
+``lrc_tx_posted_data`` in global routing (66,819 overflows, M2 and M3 about
+54 % used).
 
 Running
 -------
@@ -921,7 +1110,15 @@ worst input path into a register runs from ``ecc`` to a CORRECTED count
 (557.4 ps), and the decode paths from the request register have 1,113.7 ps
 to spare.
 
-Not run: the two-level runs of the large units other than ``lrc_dl_rx``.
+- ``lrc_tag_tracker``, the flow's synthesis step alone with
+  ``SYNTH_MINIMUM_KEEP_SIZE=0``: 425,256 cells in 20 minutes and 1.3 GB, on
+  the sources with the write engine's answer ends registered. The port paths
+  of its parts were timed from that netlist (Split of ``lrc_tag_tracker``).
+  ``LRC_PNR_ONLY=lrc_tag_tracker LRC_PNR_DRY_RUN=1 make pnr`` passes with the
+  present blocks.
+
+Not run: the two-level runs of the large units other than ``lrc_dl_rx``, and
+any layout of the present ``lrc_tag_tracker`` blocks or of ``lrc_tag_table``.
 
 Gate-level check
 ----------------

@@ -343,6 +343,7 @@ module lrc_tag_table
   tag_t                     retry_tag;
   np_index_t                retry_index;
   logic                     retry_still_left;
+  logic [              7:0] retry_count;
   logic                     cancel_ok;
   tag_t                     cancel_tag;
   tag_t                     sent_tag;
@@ -358,7 +359,6 @@ module lrc_tag_table
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (flush),
-      .settings        (settings),
       .take            (take),
       .take_tag        (take_tag),
       .take_fields     (take_fields),
@@ -387,7 +387,7 @@ module lrc_tag_table
       .returned_dw     (release_returned_dw),
       .retry_update    (retry_update),
       .retry_tag       (retry_tag),
-      .retry_left      (retry_still_left),
+      .retry_count     (retry_count),
       .r_query_tag     (r_query_tag),
       .r_query_released(released[r_query_tag]),
       .r_status        (r_status),
@@ -668,6 +668,9 @@ module lrc_tag_table
     end
   end
 
+  // A CRS re-issues its request while the retries stay below the setting
+  assign retry_still_left = retry_count < settings.crs_retry_count;
+
   // ===========================================================================
   // STATE UPDATE
   // ===========================================================================
@@ -871,10 +874,11 @@ module lrc_tag_table
       .r_base0    (r_base0),
       .r_base1    (r_base1),
       .r_first_dw (r_first_dw),
-      .r_length   (r_length),
-      .b_query_tag(b_query_tag),
-      .b_complete (b_complete)
+      .r_length   (r_length)
   );
+
+  // The write engine reads the flag in its own cycle
+  assign b_complete = complete[b_query_tag];
 
   // ===========================================================================
   // ASSERTIONS

@@ -366,7 +366,7 @@ module lrc_tag_tracker
   ) u_write (
       .clk           (clk),
       .rst_n         (rst_n),
-      .drain         (drain_q),
+      .drain         (drain),  // registered inside like drain_q
       .now           (now),
       .timeout_offset(timeout_offset),
       .ticket_valid  (write_ticket_valid),

@@ -11,7 +11,7 @@ module lrc_tag_write
     input logic clk,
     input logic rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Only drain is read.
+    // Drain and link reset are read.
     input drain_t drain,
     // verilator lint_on UNUSEDSIGNAL
     input logic [31:0] now,
@@ -267,6 +267,24 @@ module lrc_tag_write
   end
 
   // ===========================================================================
+  // DRAIN
+  // ===========================================================================
+  // The engine keeps its own copy of the tracker's drain register, so that
+  // the drain input reaches a flop alone and not the pick behind it.
+  logic drain_q;
+  logic link_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q      <= 1'b0;
+      link_reset_q <= 1'b0;
+    end else begin
+      drain_q      <= drain.drain;
+      link_reset_q <= drain.link_reset;
+    end
+  end
+
+  // ===========================================================================
   // READY
   // ===========================================================================
   logic [SLOTS-1:0] tag_done;
@@ -281,7 +299,7 @@ module lrc_tag_write
       tag_done[s] = np_done[np_index(tag[s])];
       ready[s] = done_seen[s] &&
                  (!parked[s] || (has_tag[s] && (discard[s] || tag_done[s] || expired[s] ||
-                                               drain.drain)));
+                                               drain_q)));
       answerable[s] = live[s] && ready[s] && (!expired[s] || reported[s]);
       eligible[s] = answerable[s] && head[s];
     end
@@ -358,7 +376,7 @@ module lrc_tag_write
         answer_resp = AXI_RESP_SLVERR;
       end
     end
-    if (drain.drain) begin
+    if (drain_q) begin
       answer_resp = AXI_RESP_SLVERR;
     end
   end
@@ -372,9 +390,9 @@ module lrc_tag_write
       timeout_valid <= 1'b0;
       timeout_tag   <= '0;
     end else begin
-      consume_valid <= consume_now && !drain.link_reset;
+      consume_valid <= consume_now && !link_reset_q;
       consume_tag   <= tag[answer_slot];
-      timeout_valid <= timeout_now && !drain.link_reset;
+      timeout_valid <= timeout_now && !link_reset_q;
       timeout_tag   <= tag[answer_slot];
     end
   end
