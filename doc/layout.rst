@@ -618,7 +618,8 @@ Congestion of ``lrc_tag_table``
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The block run of ``lrc_tag_table`` would need about 46 GB, so we did not run
-it again here. Its netlist shows where the wires go. Of its 138,971 cells,
+it again here, and no congestion report of it exists. What follows is read
+from its netlist and has not been measured. Of its 138,971 cells,
 about 70,300 are the six tag tables that ``lrc_regfile`` builds from flops
 because each has 4,096 bits or fewer (ring bases 2 x 256 x 13, release and
 cancel lengths 2 x 256 x 6, progress 256 x 9, status 256 x 3). Each is read
@@ -630,6 +631,15 @@ only, and at 40 % utilization the tag tables and the flag selects spread
 over the whole core, which is the pattern that stopped
 ``lrc_tx_posted_data`` in global routing (66,819 overflows, M2 and M3 about
 54 % used).
+
+The split takes the two largest groups of flop tables out of the table into
+blocks of their own (``lrc_tag_table_query`` and ``lrc_tag_table_release``),
+where each is about a quarter of the table's size. The tables could also go
+into register-file macros, as the request fields and the records already do,
+but ``lrc_regfile`` picks flops for every table of 4,096 bits or fewer, and
+it is shared with units outside the tracker. A macro also gives its data
+about 218 ps after the clock instead of about 50 ps, and the ring bases feed
+``cpl_ring_read``, which has 39.8 ps to spare in ``make synth``.
 
 Running
 -------
