@@ -638,8 +638,9 @@ where each is about a quarter of the table's size. The tables could also go
 into register-file macros, as the request fields and the records already do,
 but ``lrc_regfile`` picks flops for every table of 4,096 bits or fewer, and
 it is shared with units outside the tracker. A macro also gives its data
-about 218 ps after the clock instead of about 50 ps, and the ring bases feed
-``cpl_ring_read``, which has 39.8 ps to spare in ``make synth``.
+218 ps after the clock (the library of ``fakeregfile_128x64``), later than a
+flop, and the ring bases feed ``cpl_ring_read``, which has 39.8 ps to spare
+in ``make synth``.
 
 Running
 -------
