@@ -609,7 +609,7 @@ release, a take or a pick in one cycle across several modules, and
 ``lrc_tag_order`` and the read slots' ``lrc_id_order`` are each above the
 limit on their own logic. A split that reaches about 35,000 cells per run
 needs the tag flags and their readers (decide, finish, free, records and the
-own logic of the table, about 73,000 cells) and the read slot logic cut at
+own logic of the table, about 60,000 cells) and the read slot logic cut at
 registered stage boundaries. That is a change of the tracker's pipeline and
 has not been made. ``lrc_tag_order_reads`` meets the rules but has two
 instances with different parameters, so it cannot be a block.
@@ -619,9 +619,9 @@ Congestion of ``lrc_tag_table``
 
 The block run of ``lrc_tag_table`` would need about 46 GB, so we did not run
 it again here, and no congestion report of it exists. What follows is read
-from its netlist and has not been measured. Of its 138,971 cells,
-about 70,300 are the six tag tables that ``lrc_regfile`` builds from flops
-because each has 4,096 bits or fewer (ring bases 2 x 256 x 13, release and
+from its netlist and has not been measured. Of its 138,971 cells, about
+70,300 are the six tag tables that ``lrc_regfile`` builds from flops because
+each has 4,096 bits or fewer (ring bases 2 x 256 x 13, release and
 cancel lengths 2 x 256 x 6, progress 256 x 9, status 256 x 3). Each is read
 by a 256-to-1 select per bit. The tag flags (ten vectors of 256 bits and a
 seven-bit lower address per tag) are read by tag number in the decision, the
