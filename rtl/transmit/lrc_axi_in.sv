@@ -60,8 +60,12 @@ module lrc_axi_in
   // ===========================================================================
   // The drain is registered here first, so that no path runs from the port
   // through the unit to the ready outputs. It acts a cycle after lrc_err
-  // raises it, as it does in every other unit.
+  // raises it, as it does in every other unit. The write and read blocks
+  // hold their own copies of this register.
+  // verilator lint_off UNUSEDSIGNAL
+  // here only the completion stage reads it
   drain_t drain_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,13 +83,13 @@ module lrc_axi_in
   logic      w_valid;
   axi_w_t    w;
   logic      write_idle;
-  logic      ring_uncorrectable;
+  logic      ring_uncorrectable;  // registered in the block
+  logic      b_own;
+  hdr_wire_t b_header;
   logic      refused_valid;
-  logic      refused_own;
-  hdr_wire_t refused_hdr;
-  logic      b_error;
 
-  assign b_error = m_axi_resp.b.resp == AXI_RESP_SLVERR || m_axi_resp.b.resp == AXI_RESP_DECERR;
+  assign refused_valid = m_axi_resp.b_valid &&
+                         (m_axi_resp.b.resp == AXI_RESP_SLVERR || m_axi_resp.b.resp == AXI_RESP_DECERR);
 
   lrc_axi_in_write #(
       .CFG(CFG)
@@ -93,7 +97,7 @@ module lrc_axi_in
       .clk                   (clk),
       .rst_n                 (rst_n),
       .strict_posted         (settings.strict_posted),
-      .drain                 (drain_q),
+      .drain                 (drain),
       .write_valid           (write_valid),
       .write_ready           (write_ready),
       .write_request         (write_request),
@@ -111,10 +115,8 @@ module lrc_axi_in
       .w_ready               (m_axi_resp.w_ready),
       .w                     (w),
       .b_valid               (m_axi_resp.b_valid),
-      .b_error               (b_error),
-      .refused_valid         (refused_valid),
-      .refused_own           (refused_own),
-      .refused_hdr           (refused_hdr),
+      .b_own                 (b_own),
+      .b_header              (b_header),
       .idle                  (write_idle),
       .uncorrectable         (ring_uncorrectable)
   );
@@ -124,6 +126,9 @@ module lrc_axi_in
   // ===========================================================================
   logic                       ar_valid;
   axi_ax_t                    ar;
+  logic                       r_open;
+  logic                       r_discard;
+  logic                       r_bank;
   logic                       r_ready;
   logic                       piece_valid;
   logic                       piece_pop;
@@ -141,7 +146,7 @@ module lrc_axi_in
   ) u_read (
       .clk             (clk),
       .rst_n           (rst_n),
-      .drain           (drain_q),
+      .drain           (drain),
       .inject          (settings.ecc_inject[RAM_READ_BUFFER]),
       .read_valid      (read_valid),
       .read_ready      (read_ready),
@@ -151,6 +156,9 @@ module lrc_axi_in
       .ar_ready        (m_axi_resp.ar_ready),
       .ar              (ar),
       .r_valid         (m_axi_resp.r_valid),
+      .r_open          (r_open),
+      .r_discard       (r_discard),
+      .r_bank          (r_bank),
       .r_ready         (r_ready),
       .r_last          (m_axi_resp.r.last),
       .r_resp          (m_axi_resp.r.resp),
@@ -215,30 +223,41 @@ module lrc_axi_in
     m_axi_req.r_ready  = r_ready;
   end
 
-  assign manager_idle = write_idle && read_idle;
+  // RREADY waits a cycle while lrc_tx_tl reads the bank of the next beat
+  assign r_ready = r_discard ||
+                   (r_open && !(read_buffer_read.valid && read_buffer_read.line[0] == r_bank));
+
+  // An own MSI on offer counts as outstanding, so that the link reset cannot drop it
+  assign manager_idle = write_idle && !msi_request.valid && read_idle;
 
   // ===========================================================================
   // ERRORS
   // ===========================================================================
   // A refused write and a CA completion log the header of their request, and
   // the write goes first when both come in one cycle. The own MSI has none.
-  logic read_abort;
-  logic write_logged;
+  logic        read_abort;
+  logic        write_logged;
+  err_report_t err_q;
 
   assign read_abort   = dma_cpl_valid && dma_cpl_ready && dma_cpl.hdr.cpl_status == CPL_CA;
-  assign write_logged = refused_valid && !refused_own;
+  assign write_logged = refused_valid && !b_own;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err <= '0;
+      err_q <= '0;
     end else begin
-      err                            <= '0;
-      err.set[ERR_UNCORRECTABLE_INT] <= ring_uncorrectable;
-      err.set[ERR_COMPLETER_ABORT]   <= refused_valid || read_abort;
-      err.log_valid                  <= write_logged || read_abort;
-      err.log_kind                   <= ERR_COMPLETER_ABORT;
-      err.log_hdr                    <= write_logged ? refused_hdr : abort_header;
+      err_q                          <= '0;
+      err_q.set[ERR_COMPLETER_ABORT] <= refused_valid || read_abort;
+      err_q.log_valid                <= write_logged || read_abort;
+      err_q.log_kind                 <= ERR_COMPLETER_ABORT;
+      err_q.log_hdr                  <= write_logged ? b_header : abort_header;
     end
+  end
+
+  // the write block registers the ring ECC report
+  always_comb begin
+    err                            = err_q;
+    err.set[ERR_UNCORRECTABLE_INT] = ring_uncorrectable;
   end
 
   // ===========================================================================

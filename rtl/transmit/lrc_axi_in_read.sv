@@ -25,7 +25,10 @@ module lrc_axi_in_read
     input  logic                             ar_ready,
     output axi_ax_t                          ar,
     input  logic                             r_valid,
-    output logic                             r_ready,
+    output logic                             r_open,            // an R beat can be written
+    output logic                             r_discard,         // R beats are dropped in a drain
+    output logic                             r_bank,            // bank of the next R beat
+    input  logic                             r_ready,
     input  logic                             r_last,
     input  logic             [          1:0] r_resp,
     input  beat_t                            r_data,
@@ -57,8 +60,23 @@ module lrc_axi_in_read
     logic [1:0]                 first_line;
   } track_t;
 
-  logic flush;
-  assign flush = drain.drain || drain.link_reset;
+  // DRAIN REGISTER
+  // The drain is registered in the block as well as in the unit, so that no
+  // path runs from a block input to the ready outputs.
+  // verilator lint_off UNUSEDSIGNAL
+  drain_t drain_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else begin
+      drain_q <= drain;
+    end
+  end
+
+  assign flush = drain_q.drain || drain_q.link_reset;
 
   // ===========================================================================
   // REQUEST SPLIT
@@ -250,7 +268,7 @@ module lrc_axi_in_read
   ) u_ar_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (drain.link_reset),
+      .flush    (drain_q.link_reset),
       .in_valid (cut),
       .in_ready (ar_room),
       .in_data  (ar_in),
@@ -279,7 +297,7 @@ module lrc_axi_in_read
       slots_used <= '0;
       slot_done  <= '0;
       slot_owned <= '0;
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       alloc_slot <= '0;
       free_slot  <= '0;
       slots_used <= '0;
@@ -390,10 +408,13 @@ module lrc_axi_in_read
   assign write_line = {track_head.slot, track_head.first_line + beat_line};
 
   // The transmit reader owns the bank it reads, so R waits a cycle instead.
-  assign r_ready = running && (drain.drain || (track_valid && !drain.link_reset &&
-                   !(buffer_read.valid && buffer_read.line[0] == write_line[0])));
+  // The unit forms RREADY from these and the read request, which keeps the
+  // path from buffer_read to RREADY out of the block.
+  assign r_open = running && track_valid && !drain_q.link_reset;
+  assign r_discard = running && drain_q.drain;
+  assign r_bank = write_line[0];
   assign r_fire = r_valid && r_ready;
-  assign r_write = r_fire && !drain.drain;
+  assign r_write = r_fire && !drain_q.drain;
   assign track_pop = r_write && r_last;
   assign piece_error = slot_error[piece_index];
 
@@ -485,7 +506,7 @@ module lrc_axi_in_read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_open <= '0;
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       reads_open <= '0;
     end else begin
       reads_open <= reads_open + SLOT_COUNT_BITS'(ar_valid && ar_ready) -

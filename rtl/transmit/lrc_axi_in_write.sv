@@ -33,14 +33,12 @@ module lrc_axi_in_write
     input  logic             w_ready,
     output axi_w_t           w,
     input  logic             b_valid,
-    input  logic             b_error,                 // SLVERR or DECERR
-    // a B with an error response, and the header of its write
-    output logic             refused_valid,
-    output logic             refused_own,             // the write was the own MSI
-    output hdr_wire_t        refused_hdr,
+    // the write that the next B answers
+    output logic             b_own,                   // the own MSI
+    output hdr_wire_t        b_header,
     // status
     output logic             idle,
-    output logic             uncorrectable
+    output logic             uncorrectable            // a cycle after the line was used
 );
 
   localparam int unsigned RING_DW_BITS = $clog2(CFG.posted_ring_bytes / 4);
@@ -84,8 +82,23 @@ module lrc_axi_in_write
     logic  bad;
   } ring_line_t;
 
-  logic flush;
-  assign flush = drain.drain || drain.link_reset;
+  // DRAIN REGISTER
+  // The drain is registered in the block as well as in the unit, so that no
+  // path runs from a block input to the ready outputs.
+  // verilator lint_off UNUSEDSIGNAL
+  drain_t drain_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else begin
+      drain_q <= drain;
+    end
+  end
+
+  assign flush = drain_q.drain || drain_q.link_reset;
 
   // ===========================================================================
   // ACCEPT
@@ -107,7 +120,7 @@ module lrc_axi_in_write
   logic      [63:0] msi_held_address;
   logic      [31:0] msi_held_data;
 
-  assign msi_ready = job_ready && !msi_held_valid && !drain.link_reset;
+  assign msi_ready = job_ready && !msi_held_valid && !drain_q.link_reset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,7 +141,7 @@ module lrc_axi_in_write
 
   assign take_msi = msi_held_valid;
   assign write_ready = job_ready && !flush && !take_msi;
-  assign job_in_valid = (take_msi || (write_valid && !flush)) && job_ready && !drain.link_reset;
+  assign job_in_valid = (take_msi || (write_valid && !flush)) && job_ready && !drain_q.link_reset;
 
   always_comb begin
     job_in = '0;
@@ -175,7 +188,7 @@ module lrc_axi_in_write
   ) u_jobs (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (drain.link_reset),
+      .flush    (drain_q.link_reset),
       .in_valid (job_in_valid),
       .in_ready (job_ready),
       .in_data  (job_in),
@@ -203,8 +216,8 @@ module lrc_axi_in_write
   assign aw_free = !aw_valid || aw_ready;
   assign strict_wait = strict_posted && writes_open != '0;
   assign aw_go = aw_free && read_job_ready && format_job_ready && log_ready && !strict_wait;
-  assign job_drop = job_head_valid && drain.drain && !job_head.msi;
-  assign job_pop = job_head_valid && !drain.link_reset &&
+  assign job_drop = job_head_valid && drain_q.drain && !job_head.msi;
+  assign job_pop = job_head_valid && !drain_q.link_reset &&
                    (job_drop || ((job_head.msi || retire_ready) && (!job_head.axi || aw_go)));
   assign aw_load = job_pop && job_head.axi && !job_drop;
 
@@ -231,7 +244,7 @@ module lrc_axi_in_write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writes_open <= '0;
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       writes_open <= '0;
     end else begin
       writes_open <= writes_open + OUTSTANDING_BITS'(aw_load) - OUTSTANDING_BITS'(b_valid);
@@ -389,7 +402,7 @@ module lrc_axi_in_write
   ) u_format_jobs (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (drain.link_reset),
+      .flush    (drain_q.link_reset),
       .in_valid (aw_load),
       .in_ready (format_job_ready),
       .in_data  (job_head),
@@ -405,8 +418,8 @@ module lrc_axi_in_write
   always_comb begin
     use_line = 1'b0;
     emit     = 1'b0;
-    if (format_job_valid && w_free && !drain.link_reset) begin
-      if (drain.drain || format_job.msi) begin
+    if (format_job_valid && w_free && !drain_q.link_reset) begin
+      if (drain_q.drain || format_job.msi) begin
         emit = 1'b1;
       end else if (lines_used < format_job.lines) begin
         use_line = line_valid;
@@ -458,7 +471,7 @@ module lrc_axi_in_write
       beats_sent <= '0;
       poisoned   <= 1'b0;
       w_valid    <= 1'b0;
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       lines_used <= '0;
       beats_sent <= '0;
       poisoned   <= 1'b0;
@@ -488,12 +501,19 @@ module lrc_axi_in_write
     end
     if (emit) begin
       w.data <= format_job.msi ? {DW_PER_BEAT{format_job.msi_data}} : window;
-      w.strb <= (!format_job.msi && (poisoned || line_bad || drain.drain)) ? '0 : strobe;
+      w.strb <= (!format_job.msi && (poisoned || line_bad || drain_q.drain)) ? '0 : strobe;
       w.last <= beats_sent == format_job.beats - 7'd1;
     end
   end
 
-  assign uncorrectable = line_bad;
+  // RING ECC REPORT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uncorrectable <= 1'b0;
+    end else begin
+      uncorrectable <= line_bad;
+    end
+  end
 
   // ===========================================================================
   // B RESPONSES
@@ -501,7 +521,6 @@ module lrc_axi_in_write
   // B responses come back in AW order on the one write ID.
   hdr_wire_t log_head;
   logic      log_valid;
-  logic      b_own;
 
   lrc_fifo #(
       .T    (hdr_wire_t),
@@ -509,7 +528,7 @@ module lrc_axi_in_write
   ) u_b_log (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (drain.link_reset),
+      .flush    (drain_q.link_reset),
       .in_valid (aw_load),
       .in_ready (log_ready),
       .in_data  (job_head.log),
@@ -521,9 +540,7 @@ module lrc_axi_in_write
 
   // byte 0 of a logged header holds Fmt and Type, never zero for a write
   assign b_own = log_head[7:0] == 8'h00;
-  assign refused_valid = b_valid && b_error;
-  assign refused_own = b_own;
-  assign refused_hdr = log_head;
+  assign b_header = log_head;
 
   // ===========================================================================
   // RETIREMENT
@@ -564,7 +581,7 @@ module lrc_axi_in_write
     end else if (flush) begin
       responses    <= '0;
       write_retire <= 1'b0;
-      if (drain.link_reset) begin
+      if (drain_q.link_reset) begin
         posted_ring_free_ptr <= '0;
       end
     end else begin
@@ -579,10 +596,10 @@ module lrc_axi_in_write
 
   // verilator lint_on PINCONNECTEMPTY
 
-  // An own MSI still on offer or queued keeps the drain from completing, so
-  // that the link reset cannot drop it.
-  assign idle = !msi_request.valid && !msi_held_valid && !job_head_valid && !aw_valid && !w_valid &&
-                !format_job_valid && writes_open == '0;
+  // A queued own MSI keeps the drain from completing, so that the link reset
+  // cannot drop it. The unit adds the MSI still on offer.
+  assign idle = !msi_held_valid && !job_head_valid && !aw_valid && !w_valid && !format_job_valid &&
+                writes_open == '0;
 
   // ===========================================================================
   // ASSERTIONS
@@ -638,7 +655,7 @@ module lrc_axi_in_write
       check_in    <= '0;
       check_out   <= '0;
       check_beats <= '0;
-    end else if (drain.link_reset) begin
+    end else if (drain_q.link_reset) begin
       check_in    <= '0;
       check_out   <= '0;
       check_beats <= '0;
