@@ -218,7 +218,7 @@ take) are listed:
    * - Unit
      - Blocks
    * - ``lrc_axi_in``
-     - ``lrc_axi_in_write``, ``lrc_axi_in_read``, ``lrc_axi_in_cpl``
+     - ``lrc_axi_in_write``, ``lrc_axi_in_data``, ``lrc_axi_in_read``
    * - ``lrc_dl_tx``
      - ``lrc_dl_tx_lines``, ``lrc_dl_tx_buffer``, ``lrc_dl_tx_window``,
        ``lrc_dl_tx_insert``, ``lrc_crc32_lane`` (two instances),
@@ -238,8 +238,8 @@ Slang leaves the parameters of an instance, and the localparams of its
 module, on the black box, and the netlist reader of OpenROAD stops at a
 parameter list. ``syn/layout_blocks.tcl`` removes them in the unit's
 synthesis, which is why a block must take its defaults in every instance.
-Only the block lists of ``lrc_dl_rx``, ``lrc_dl_tx`` and ``lrc_tx_tl`` have
-been checked against the sizes of their submodules. ``lrc_axi_out_read``, the
+Only the block lists of ``lrc_dl_rx``, ``lrc_dl_tx``, ``lrc_tx_tl`` and
+``lrc_axi_in`` have been checked against the sizes of their submodules. ``lrc_axi_out_read``, the
 largest part of ``lrc_axi_out``, takes a type parameter and stays in the
 unit's own logic.
 

@@ -50,7 +50,7 @@ export POST_FINAL_REPORT_TCL = $(LRC_ROOT)/syn/layout_report.tcl
 # serves every instance. Only submodules whose instances all take the
 # defaults and that have no type parameter (which a black box cannot take)
 # are listed.
-LRC_UNIT_BLOCKS_lrc_axi_in      = lrc_axi_in_write lrc_axi_in_read lrc_axi_in_cpl
+LRC_UNIT_BLOCKS_lrc_axi_in      = lrc_axi_in_write lrc_axi_in_data lrc_axi_in_read
 LRC_UNIT_BLOCKS_lrc_dl_tx       = lrc_dl_tx_lines lrc_dl_tx_buffer lrc_dl_tx_window lrc_dl_tx_insert \
                                   lrc_crc32_lane lrc_dl_tx_replay lrc_dl_tx_frame
 LRC_UNIT_BLOCKS_lrc_tx_tl       = lrc_tx_out_fifo lrc_tx_posted_data

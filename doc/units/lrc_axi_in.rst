@@ -9,8 +9,9 @@ lrc_tx_tl sends. It also writes the root port's own MSI.
 
 Source files are listed in ``rtl/transmit/transmit.f``:
 
-- ``lrc_axi_in.sv``: top, AXI request assembly, status and errors.
-- ``lrc_axi_in_write.sv``: posted writes, ring reads, lane rotation, strobes, retirement.
+- ``lrc_axi_in.sv``: top, AXI request assembly, RREADY, status and errors.
+- ``lrc_axi_in_write.sv``: posted write acceptance, AW, the B header log, retirement.
+- ``lrc_axi_in_data.sv``: ring reads, lane rotation, strobes and W.
 - ``lrc_axi_in_read.sv``: read splitting, slot ring, AR and R, the read buffer.
 - ``lrc_axi_in_cpl.sv``: completion formation from finished pieces.
 
@@ -310,6 +311,33 @@ headers are held while a completion waits.
 ``msi_in_drain`` writes an own MSI after a ring ECC stop, one queued when a
 drain starts and one offered during the drain, checks their data in host
 memory, and checks that ``manager_idle`` is never high while an MSI is offered.
+
+Layout blocks
+-------------
+
+The unit is laid out in two levels (``doc/layout.rst``). The write, data and
+read modules are blocks, and the completion stage, the error register and the
+AXI request assembly are the unit's own logic. Each block is laid out alone
+with the half-cycle budget on every port, so no block has a path from an
+input to an output without a register on it:
+
+- The write, data and read blocks each hold a copy of the drain register. The
+  unit keeps its own copy for the completion stage.
+- The write block offers its head job to the data block (``issue_ready``,
+  ``writes_pending`` and the burst fields). The data block forms the AW load
+  again from these, ``aw_valid``, AWREADY and its own room, to the same value
+  that the write block loads the AW with. An assertion in the unit checks
+  that the two agree in every cycle.
+- RREADY is formed in the unit from ``r_open``, ``r_discard`` and ``r_bank``
+  of the read block and the read buffer request, which reaches RREADY in the
+  same cycle.
+- The unit decodes a refused B from BRESP and adds an offered own MSI to
+  ``manager_idle``.
+- The data block holds the register of the ring ECC report, which drives the
+  ``ERR_UNCORRECTABLE_INT`` bit of ``err``.
+
+The completion stage stays in the unit because ``piece_pop`` follows
+``piece_valid`` and ``dma_cpl_ready`` in the same cycle.
 
 Synthesis
 ---------

@@ -78,15 +78,33 @@ module lrc_axi_in
   // ===========================================================================
   // POSTED WRITES
   // ===========================================================================
-  logic      aw_valid;
-  axi_ax_t   aw;
-  logic      w_valid;
-  axi_w_t    w;
-  logic      write_idle;
-  logic      ring_uncorrectable;  // registered in the block
-  logic      b_own;
-  hdr_wire_t b_header;
-  logic      refused_valid;
+  logic             aw_valid;
+  axi_ax_t          aw;
+  logic             w_valid;
+  axi_w_t           w;
+  logic             write_idle;
+  logic             data_idle;
+  logic             ring_uncorrectable;  // registered in the data block
+  logic             issue_ready;
+  logic             writes_pending;
+  logic             job_msi;
+  logic      [31:0] job_msi_data;
+  logic      [ 8:0] job_first_line;
+  logic      [ 6:0] job_lines;
+  logic      [ 6:0] job_beats;
+  dw_index_t        job_start_lane;
+  dw_index_t        job_end_lane;
+  logic      [ 4:0] job_offset;
+  logic             job_lookahead;
+  logic             job_single;
+  logic      [ 3:0] job_first_be;
+  logic      [ 3:0] job_last_be;
+  logic             read_job_ready;
+  logic             format_job_ready;
+  logic             poisoned;
+  logic             b_own;
+  hdr_wire_t        b_header;
+  logic             refused_valid;
 
   assign refused_valid = m_axi_resp.b_valid &&
                          (m_axi_resp.b.resp == AXI_RESP_SLVERR || m_axi_resp.b.resp == AXI_RESP_DECERR);
@@ -104,20 +122,66 @@ module lrc_axi_in
       .write_retire          (write_retire),
       .msi_request           (msi_request),
       .msi_ready             (msi_ready),
-      .posted_ring_read      (posted_ring_read),
-      .posted_ring_read_ready(posted_ring_read_ready),
-      .posted_ring_data      (posted_ring_data),
       .posted_ring_free_ptr  (posted_ring_free_ptr),
+      .issue_ready           (issue_ready),
+      .writes_pending        (writes_pending),
+      .job_msi               (job_msi),
+      .job_msi_data          (job_msi_data),
+      .job_first_line        (job_first_line),
+      .job_lines             (job_lines),
+      .job_beats             (job_beats),
+      .job_start_lane        (job_start_lane),
+      .job_end_lane          (job_end_lane),
+      .job_offset            (job_offset),
+      .job_lookahead         (job_lookahead),
+      .job_single            (job_single),
+      .job_first_be          (job_first_be),
+      .job_last_be           (job_last_be),
+      .read_job_ready        (read_job_ready),
+      .format_job_ready      (format_job_ready),
+      .poisoned              (poisoned),
       .aw_valid              (aw_valid),
       .aw_ready              (m_axi_resp.aw_ready),
       .aw                    (aw),
-      .w_valid               (w_valid),
-      .w_ready               (m_axi_resp.w_ready),
-      .w                     (w),
       .b_valid               (m_axi_resp.b_valid),
       .b_own                 (b_own),
       .b_header              (b_header),
-      .idle                  (write_idle),
+      .idle                  (write_idle)
+  );
+
+  lrc_axi_in_data #(
+      .CFG(CFG)
+  ) u_data (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .strict_posted         (settings.strict_posted),
+      .drain                 (drain),
+      .issue_ready           (issue_ready),
+      .writes_pending        (writes_pending),
+      .aw_valid              (aw_valid),
+      .aw_ready              (m_axi_resp.aw_ready),
+      .job_msi               (job_msi),
+      .job_msi_data          (job_msi_data),
+      .job_first_line        (job_first_line),
+      .job_lines             (job_lines),
+      .job_beats             (job_beats),
+      .job_start_lane        (job_start_lane),
+      .job_end_lane          (job_end_lane),
+      .job_offset            (job_offset),
+      .job_lookahead         (job_lookahead),
+      .job_single            (job_single),
+      .job_first_be          (job_first_be),
+      .job_last_be           (job_last_be),
+      .read_job_ready        (read_job_ready),
+      .format_job_ready      (format_job_ready),
+      .posted_ring_read      (posted_ring_read),
+      .posted_ring_read_ready(posted_ring_read_ready),
+      .posted_ring_data      (posted_ring_data),
+      .w_valid               (w_valid),
+      .w_ready               (m_axi_resp.w_ready),
+      .w                     (w),
+      .poisoned              (poisoned),
+      .idle                  (data_idle),
       .uncorrectable         (ring_uncorrectable)
   );
 
@@ -228,7 +292,7 @@ module lrc_axi_in
                    (r_open && !(read_buffer_read.valid && read_buffer_read.line[0] == r_bank));
 
   // An own MSI on offer counts as outstanding, so that the link reset cannot drop it
-  assign manager_idle = write_idle && !msi_request.valid && read_idle;
+  assign manager_idle = write_idle && data_idle && !msi_request.valid && read_idle;
 
   // ===========================================================================
   // ERRORS
@@ -254,7 +318,7 @@ module lrc_axi_in
     end
   end
 
-  // the write block registers the ring ECC report
+  // the data block registers the ring ECC report
   always_comb begin
     err                            = err_q;
     err.set[ERR_UNCORRECTABLE_INT] = ring_uncorrectable;
@@ -292,6 +356,9 @@ module lrc_axi_in
       bursts_owed < 16'd64 || bursts_owed > 16'hFF00);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       manager_idle |-> !aw_valid && !ar_valid);
+  // the write and data blocks load every AW together
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      u_write.aw_load == u_data.aw_load);
 `endif
 
 endmodule
