@@ -442,6 +442,119 @@ blocks. Three of them have more port bits than a core at 40 % utilization is
 likely to give pin positions, and two have port paths without a register
 (KI-112).
 
+Split of ``lrc_axi_in``
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow's synthesis step of ``lrc_axi_in`` run alone with
+``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0`` gives 91,598 cells
+(83,754 flat in ``make synth``). It was run before the split below, with the
+write stage whole. The cells of a part include its submodules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Ports (bits)
+   * - ``lrc_axi_in_write`` before the split
+     - 62,340
+     - 1,681
+   * - of which the B header log (``lrc_fifo``, 32 entries of 128 bits)
+     - 21,397
+     - 269
+   * - of which the ring line queue (``lrc_fifo``, 4 lines)
+     - 10,610
+     - 1,036
+   * - ``lrc_axi_in_read``, with the read buffer and its ECC
+     - 27,324
+     - 1,599
+   * - ``lrc_axi_in_cpl``
+     - 1,329
+     - 582
+   * - own logic of ``lrc_axi_in``
+     - 605
+     - 5,412 (unit ports)
+
+OpenSTA with the project SDC on the blocks of the hierarchical netlist above,
+as they were before these changes, found paths from an input to an output in
+all three. Each gets no time under the half-cycle budgets at both ends, and
+the register-to-register paths met:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Worst slack (ps)
+     - Path
+     - Endpoints failing
+   * - ``lrc_axi_in_write``
+     - -307.1
+     - ``drain`` to ``uncorrectable``
+     - 6
+   * - ``lrc_axi_in_read``
+     - -246.8
+     - ``drain`` to ``read_ready``
+     - 3
+   * - ``lrc_axi_in_cpl``
+     - -450.4
+     - ``piece`` to ``piece_pop``
+     - 129
+
+The write stage is cut between the AW stage and the W formation.
+``lrc_axi_in_write`` keeps acceptance, the job queue, the AW register, the B
+header log and retirement, and ``lrc_axi_in_data`` takes the ring reads, the
+ring line queue and the W formation. The completion stage stays in the
+unit's own logic, because its pop follows ``piece_valid`` and
+``dma_cpl_ready`` in the same cycle and it is small. The port changes that
+keep every block free of input-to-output paths are listed in the
+``lrc_axi_in`` notes (Layout blocks). The ports of the unit behave as before.
+
+The flow's synthesis step of each block of this version, run alone as a
+block run starts, gives the sizes below. The write block is a little above
+the aim of 30,000 cells for one run, and the B header log alone is about two
+thirds of it. OpenSTA with the project SDC on
+those netlists, at the slow corner before layout, finds no path from an input
+to an output and no failing path in any of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (µm²)
+     - Ports (bits)
+     - Worst slack (ps)
+     - Worst path
+   * - ``lrc_axi_in_write``
+     - 32,756
+     - 4,450.2
+     - 651
+     - 403.4
+     - job queue head to ``job_first_be``
+   * - ``lrc_axi_in_data``
+     - 25,563
+     - 3,350.2
+     - 1,205
+     - 281.6
+     - read job queue to ``posted_ring_read``
+   * - ``lrc_axi_in_read``, with eight SRAM and four register-file macros
+     - 25,237
+     - 16,939.7
+     - 1,602
+     - 388.4
+     - R tracking queue to ``r_bank``
+
+The unit level keeps the completion stage and the unit's own logic beside
+the blocks, 1,934 cells in the hierarchical run above. Its synthesis with
+the blocks as black boxes needs their abstracts and has not been run.
+
+``posted_ring_read_ready`` has 563.2 ps to spare in the data block under the
+block's default input budget, which leaves 25.2 ps under the unit's budget
+for that input (1,476 ps). This is the path that missed by 38.2 ps in the
+unit's synthesis before the ring reader's job queue was rewritten
+(``lrc_axi_in`` notes, Synthesis). Layout adds wire delay and clock skew to
+it, so it is the path to watch at the unit level.
+
 Running
 -------
 
@@ -908,6 +1021,11 @@ All runs below used the RTL of this version unless said otherwise.
   After the clock tree its worst setup path was -591.7 ps on
   ``write_ready``, which follows the ``read`` input through a few gates
   and gets no time under the half-cycle default on both ports.
+
+- ``lrc_axi_in`` (blocks ``lrc_axi_in_write``, ``lrc_axi_in_data`` and
+  ``lrc_axi_in_read``): not laid out. Only the flow's synthesis step of each
+  block and the hierarchical synthesis of the unit were run (Split of
+  ``lrc_axi_in``).
 
 In the ``lrc_regs`` runs on earlier sources, setup failed on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``,

@@ -390,3 +390,4 @@ Known limits
   not synthesized again (see Synthesis).
 - The synthesis figures above are of one unit run before layout. ``make synth``
   has not been run for the whole design with these sources.
+- The blocks and the unit have not been laid out (``doc/layout.rst``, Runs).
