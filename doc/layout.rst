@@ -512,9 +512,9 @@ keep every block free of input-to-output paths are listed in the
 The flow's synthesis step of each block of this version, run alone as a
 block run starts, gives the sizes below. The write block is a little above
 the aim of 30,000 cells for one run, and the B header log alone is about two
-thirds of it. OpenSTA with the project SDC on
-those netlists, at the slow corner before layout, finds no path from an input
-to an output and no failing path in any of them.
+thirds of it. OpenSTA with the project SDC on those netlists, at the slow
+corner before layout, finds no path from an input to an output and no
+failing path in any of them.
 
 .. list-table::
    :header-rows: 1
