@@ -60,8 +60,12 @@ module lrc_axi_in
   // ===========================================================================
   // The drain is registered here first, so that no path runs from the port
   // through the unit to the ready outputs. It acts a cycle after lrc_err
-  // raises it, as it does in every other unit.
+  // raises it, as it does in every other unit. The write and read blocks
+  // hold their own copies of this register.
+  // verilator lint_off UNUSEDSIGNAL
+  // here only the completion stage reads it
   drain_t drain_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,18 +78,36 @@ module lrc_axi_in
   // ===========================================================================
   // POSTED WRITES
   // ===========================================================================
-  logic      aw_valid;
-  axi_ax_t   aw;
-  logic      w_valid;
-  axi_w_t    w;
-  logic      write_idle;
-  logic      ring_uncorrectable;
-  logic      refused_valid;
-  logic      refused_own;
-  hdr_wire_t refused_hdr;
-  logic      b_error;
+  logic             aw_valid;
+  axi_ax_t          aw;
+  logic             w_valid;
+  axi_w_t           w;
+  logic             write_idle;
+  logic             data_idle;
+  logic             ring_uncorrectable;  // registered in the data block
+  logic             issue_ready;
+  logic             writes_pending;
+  logic             job_msi;
+  logic      [31:0] job_msi_data;
+  logic      [ 8:0] job_first_line;
+  logic      [ 6:0] job_lines;
+  logic      [ 6:0] job_beats;
+  dw_index_t        job_start_lane;
+  dw_index_t        job_end_lane;
+  logic      [ 4:0] job_offset;
+  logic             job_lookahead;
+  logic             job_single;
+  logic      [ 3:0] job_first_be;
+  logic      [ 3:0] job_last_be;
+  logic             read_job_ready;
+  logic             format_job_ready;
+  logic             poisoned;
+  logic             b_own;
+  hdr_wire_t        b_header;
+  logic             refused_valid;
 
-  assign b_error = m_axi_resp.b.resp == AXI_RESP_SLVERR || m_axi_resp.b.resp == AXI_RESP_DECERR;
+  assign refused_valid = m_axi_resp.b_valid &&
+                         (m_axi_resp.b.resp == AXI_RESP_SLVERR || m_axi_resp.b.resp == AXI_RESP_DECERR);
 
   lrc_axi_in_write #(
       .CFG(CFG)
@@ -93,29 +115,73 @@ module lrc_axi_in
       .clk                   (clk),
       .rst_n                 (rst_n),
       .strict_posted         (settings.strict_posted),
-      .drain                 (drain_q),
+      .drain                 (drain),
       .write_valid           (write_valid),
       .write_ready           (write_ready),
       .write_request         (write_request),
       .write_retire          (write_retire),
       .msi_request           (msi_request),
       .msi_ready             (msi_ready),
-      .posted_ring_read      (posted_ring_read),
-      .posted_ring_read_ready(posted_ring_read_ready),
-      .posted_ring_data      (posted_ring_data),
       .posted_ring_free_ptr  (posted_ring_free_ptr),
+      .issue_ready           (issue_ready),
+      .writes_pending        (writes_pending),
+      .job_msi               (job_msi),
+      .job_msi_data          (job_msi_data),
+      .job_first_line        (job_first_line),
+      .job_lines             (job_lines),
+      .job_beats             (job_beats),
+      .job_start_lane        (job_start_lane),
+      .job_end_lane          (job_end_lane),
+      .job_offset            (job_offset),
+      .job_lookahead         (job_lookahead),
+      .job_single            (job_single),
+      .job_first_be          (job_first_be),
+      .job_last_be           (job_last_be),
+      .read_job_ready        (read_job_ready),
+      .format_job_ready      (format_job_ready),
+      .poisoned              (poisoned),
       .aw_valid              (aw_valid),
       .aw_ready              (m_axi_resp.aw_ready),
       .aw                    (aw),
+      .b_valid               (m_axi_resp.b_valid),
+      .b_own                 (b_own),
+      .b_header              (b_header),
+      .idle                  (write_idle)
+  );
+
+  lrc_axi_in_data #(
+      .CFG(CFG)
+  ) u_data (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .strict_posted         (settings.strict_posted),
+      .drain                 (drain),
+      .issue_ready           (issue_ready),
+      .writes_pending        (writes_pending),
+      .aw_valid              (aw_valid),
+      .aw_ready              (m_axi_resp.aw_ready),
+      .job_msi               (job_msi),
+      .job_msi_data          (job_msi_data),
+      .job_first_line        (job_first_line),
+      .job_lines             (job_lines),
+      .job_beats             (job_beats),
+      .job_start_lane        (job_start_lane),
+      .job_end_lane          (job_end_lane),
+      .job_offset            (job_offset),
+      .job_lookahead         (job_lookahead),
+      .job_single            (job_single),
+      .job_first_be          (job_first_be),
+      .job_last_be           (job_last_be),
+      .read_job_ready        (read_job_ready),
+      .format_job_ready      (format_job_ready),
+      .posted_ring_read      (posted_ring_read),
+      .posted_ring_read_ready(posted_ring_read_ready),
+      .posted_ring_data      (posted_ring_data),
       .w_valid               (w_valid),
       .w_ready               (m_axi_resp.w_ready),
       .w                     (w),
-      .b_valid               (m_axi_resp.b_valid),
-      .b_error               (b_error),
-      .refused_valid         (refused_valid),
-      .refused_own           (refused_own),
-      .refused_hdr           (refused_hdr),
-      .idle                  (write_idle),
+      .poisoned              (poisoned),
+      .idle                  (data_idle),
       .uncorrectable         (ring_uncorrectable)
   );
 
@@ -124,6 +190,9 @@ module lrc_axi_in
   // ===========================================================================
   logic                       ar_valid;
   axi_ax_t                    ar;
+  logic                       r_open;
+  logic                       r_discard;
+  logic                       r_bank;
   logic                       r_ready;
   logic                       piece_valid;
   logic                       piece_pop;
@@ -141,7 +210,7 @@ module lrc_axi_in
   ) u_read (
       .clk             (clk),
       .rst_n           (rst_n),
-      .drain           (drain_q),
+      .drain           (drain),
       .inject          (settings.ecc_inject[RAM_READ_BUFFER]),
       .read_valid      (read_valid),
       .read_ready      (read_ready),
@@ -151,6 +220,9 @@ module lrc_axi_in
       .ar_ready        (m_axi_resp.ar_ready),
       .ar              (ar),
       .r_valid         (m_axi_resp.r_valid),
+      .r_open          (r_open),
+      .r_discard       (r_discard),
+      .r_bank          (r_bank),
       .r_ready         (r_ready),
       .r_last          (m_axi_resp.r.last),
       .r_resp          (m_axi_resp.r.resp),
@@ -215,30 +287,41 @@ module lrc_axi_in
     m_axi_req.r_ready  = r_ready;
   end
 
-  assign manager_idle = write_idle && read_idle;
+  // RREADY waits a cycle while lrc_tx_tl reads the bank of the next beat
+  assign r_ready = r_discard ||
+                   (r_open && !(read_buffer_read.valid && read_buffer_read.line[0] == r_bank));
+
+  // An own MSI on offer counts as outstanding, so that the link reset cannot drop it
+  assign manager_idle = write_idle && data_idle && !msi_request.valid && read_idle;
 
   // ===========================================================================
   // ERRORS
   // ===========================================================================
   // A refused write and a CA completion log the header of their request, and
   // the write goes first when both come in one cycle. The own MSI has none.
-  logic read_abort;
-  logic write_logged;
+  logic        read_abort;
+  logic        write_logged;
+  err_report_t err_q;
 
   assign read_abort   = dma_cpl_valid && dma_cpl_ready && dma_cpl.hdr.cpl_status == CPL_CA;
-  assign write_logged = refused_valid && !refused_own;
+  assign write_logged = refused_valid && !b_own;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err <= '0;
+      err_q <= '0;
     end else begin
-      err                            <= '0;
-      err.set[ERR_UNCORRECTABLE_INT] <= ring_uncorrectable;
-      err.set[ERR_COMPLETER_ABORT]   <= refused_valid || read_abort;
-      err.log_valid                  <= write_logged || read_abort;
-      err.log_kind                   <= ERR_COMPLETER_ABORT;
-      err.log_hdr                    <= write_logged ? refused_hdr : abort_header;
+      err_q                          <= '0;
+      err_q.set[ERR_COMPLETER_ABORT] <= refused_valid || read_abort;
+      err_q.log_valid                <= write_logged || read_abort;
+      err_q.log_kind                 <= ERR_COMPLETER_ABORT;
+      err_q.log_hdr                  <= write_logged ? b_header : abort_header;
     end
+  end
+
+  // the data block registers the ring ECC report
+  always_comb begin
+    err                            = err_q;
+    err.set[ERR_UNCORRECTABLE_INT] = ring_uncorrectable;
   end
 
   // ===========================================================================
@@ -273,6 +356,9 @@ module lrc_axi_in
       bursts_owed < 16'd64 || bursts_owed > 16'hFF00);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       manager_idle |-> !aw_valid && !ar_valid);
+  // the write and data blocks load every AW together
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      u_write.aw_load == u_data.aw_load);
 `endif
 
 endmodule
