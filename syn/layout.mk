@@ -56,7 +56,8 @@ LRC_UNIT_BLOCKS_lrc_dl_tx       = lrc_dl_tx_lines lrc_dl_tx_buffer lrc_dl_tx_win
 LRC_UNIT_BLOCKS_lrc_tx_tl       = lrc_tx_out_fifo lrc_tx_posted_data
 LRC_UNIT_BLOCKS_lrc_rx_tl       = lrc_rx_parse lrc_rx_header lrc_rx_store
 LRC_UNIT_BLOCKS_lrc_tag_tracker = lrc_tag_table lrc_tag_read lrc_tag_write
-LRC_UNIT_BLOCKS_lrc_axi_out     = lrc_axi_out_park
+LRC_UNIT_BLOCKS_lrc_axi_out     = lrc_axi_out_write_data lrc_axi_out_ar_match lrc_axi_out_aw_match \
+                                  lrc_axi_out_park
 LRC_UNIT_BLOCKS_lrc_dl_rx       = lrc_dl_rx_frame lrc_crc32_lane
 LRC_UNIT_BLOCKS                 = $(LRC_UNIT_BLOCKS_$(LRC_UNIT))
 lrc_all_blocks = $(foreach name,$(filter LRC_UNIT_BLOCKS_%,$(.VARIABLES)),$($(name)))

@@ -118,6 +118,8 @@ module lrc_axi_out
   logic        park_push;
   logic        park_in_ready;
   parked_t     park_entry;
+  logic        park_head_valid;
+  logic        park_leave;
   logic        park_busy;
   logic        write_cfg_valid;
   logic        write_cfg_ready;
@@ -195,26 +197,33 @@ module lrc_axi_out
       .busy         (write_busy)
   );
 
+  // In drain, and at its deadline, a parked write leaves without a TLP and its
+  // tag take is marked discard. A tag is taken only into an empty TLP
+  // register, not in the cycle it empties, so no path runs from np_ready to
+  // the take.
+  assign park_leave      = drain_held.drain || park_expire;
+  assign wr_take_discard = park_leave;
+  assign wr_take_valid   = park_head_valid &&
+                           (park_leave || (np_tag_valid && !read_wants_np && !park_valid));
+
   lrc_axi_out_park #(
       .CFG(CFG)
   ) u_park (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .settings     (settings),
-      .drain        (drain_held),
-      .park_push    (park_push),
-      .park_in_ready(park_in_ready),
-      .park_entry   (park_entry),
-      .np_tag_valid (np_tag_valid && !read_wants_np),
-      .np_tag       (np_tag),
-      .expire       (park_expire),
-      .take_valid   (wr_take_valid),
-      .take_discard (wr_take_discard),
-      .take_info    (wr_take_info),
-      .park_valid   (park_valid),
-      .park_ready   (park_ready),
-      .park_tlp     (park_tlp),
-      .busy         (park_busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ten_bit_tag_enable(settings.ten_bit_tag_enable),
+      .park_push         (park_push),
+      .park_in_ready     (park_in_ready),
+      .park_entry        (park_entry),
+      .head_valid        (park_head_valid),
+      .np_tag            (np_tag),
+      .take              (wr_take_valid),
+      .take_tlp          (wr_take_valid && !park_leave),
+      .take_info         (wr_take_info),
+      .park_valid        (park_valid),
+      .park_ready        (park_ready),
+      .park_tlp          (park_tlp),
+      .busy              (park_busy)
   );
 
   // ===========================================================================
@@ -349,6 +358,8 @@ module lrc_axi_out
   // lrc_tag_tracker records one tag take per cycle
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rd_take_valid && !rd_take_phantom |-> !wr_take_valid || wr_take_discard);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) park_expire |-> park_head_valid);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       store_write |-> TAG_INDEX_BITS'(np_tlp.hdr.tag) >= NP_BASE);

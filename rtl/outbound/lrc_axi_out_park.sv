@@ -8,19 +8,14 @@ module lrc_axi_out_park
 ) (
     input logic clk,
     input logic rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the tag mode and drain are read.
-    input settings_t settings,
-    input drain_t drain,
-    // verilator lint_on UNUSEDSIGNAL
+    input logic ten_bit_tag_enable,
     input logic park_push,
     output logic park_in_ready,
     input parked_t park_entry,
-    input logic np_tag_valid,
+    output logic head_valid,
     input logic [TAG_INDEX_BITS-1:0] np_tag,
-    input logic expire,  // the head passed its deadline without a tag
-    output logic take_valid,
-    output logic take_discard,
+    input logic take,  // the head takes its tag or leaves without one
+    input logic take_tlp,  // and goes to the TLP register with the tag
     output tag_info_t take_info,
     output logic park_valid,
     input logic park_ready,
@@ -28,8 +23,6 @@ module lrc_axi_out_park
     output logic busy
 );
 
-  logic    park_out_valid;
-  logic    park_pop;
   parked_t park_head;
 
   // QUEUE
@@ -44,8 +37,8 @@ module lrc_axi_out_park
       .in_valid (park_push),
       .in_ready (park_in_ready),
       .in_data  (park_entry),
-      .out_valid(park_out_valid),
-      .out_ready(park_pop),
+      .out_valid(head_valid),
+      .out_ready(take),
       .out_data (park_head),
       // verilator lint_off PINCONNECTEMPTY
       // the fill level is not needed
@@ -54,17 +47,9 @@ module lrc_axi_out_park
   );
 
   // TAG AND TLP
-  // In drain, and at its deadline, a parked write leaves without a TLP and its
-  // tag take is marked discard. A tag is taken only into an empty TLP
-  // register, not in the cycle it empties, so no path runs from np_ready to
-  // the take.
-  logic leave;
-
-  assign leave        = drain.drain || expire;
-  assign take_discard = leave;
-  assign take_valid   = park_out_valid && (leave || (np_tag_valid && !park_valid));
-  assign park_pop     = take_valid;
-
+  // The take is decided in lrc_axi_out, because it follows the tag offer and
+  // the expiry from the ports in the same cycle, and the layout takes this
+  // module as a block.
   always_comb begin
     take_info            = '0;
     take_info.kind       = KIND_NP_WRITE;
@@ -79,13 +64,13 @@ module lrc_axi_out_park
   always_comb begin
     park_wire_tag                     = '0;
     park_wire_tag[TAG_INDEX_BITS-1:0] = np_tag;
-    park_wire_tag[8]                  = settings.ten_bit_tag_enable;
+    park_wire_tag[8]                  = ten_bit_tag_enable;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       park_valid <= 1'b0;
-    end else if (take_valid && !leave) begin
+    end else if (take_tlp) begin
       park_valid <= 1'b1;
     end else if (park_ready) begin
       park_valid <= 1'b0;
@@ -93,13 +78,13 @@ module lrc_axi_out_park
   end
 
   always_ff @(posedge clk) begin
-    if (take_valid && !leave) begin
+    if (take_tlp) begin
       park_tlp         <= parked_tlp(park_head);
       park_tlp.hdr.tag <= park_wire_tag;
     end
   end
 
-  assign busy = park_out_valid || park_valid;
+  assign busy = head_valid || park_valid;
 
   // ===========================================================================
   // ASSERTIONS
@@ -120,7 +105,8 @@ module lrc_axi_out_park
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) park_push |-> park_in_ready);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) expire |-> park_out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take |-> head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take_tlp |-> take && !park_valid);
 `endif
 
 endmodule

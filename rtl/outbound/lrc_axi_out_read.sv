@@ -122,8 +122,7 @@ module lrc_axi_out_read
 
   lrc_axi_out_decode #(
       .axi_req_t(axi_req_t),
-      .WRITE    (1'b0),
-      .LIMIT    (1)
+      .WRITE    (1'b0)
   ) u_decode (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -46,11 +46,6 @@ module lrc_axi_out_write
   localparam int unsigned POS_BITS = $clog2(CHUNK_DW);
   localparam int unsigned COUNT_BITS = $clog2(CHUNK_BEATS + 1);
 
-  typedef struct packed {
-    logic [BYTES_PER_BEAT-1:0][7:0] data;
-    logic [BYTES_PER_BEAT-1:0]      strb;
-  } chunk_beat_t;
-
   // ===========================================================================
   // AW DECODE
   // ===========================================================================
@@ -69,8 +64,7 @@ module lrc_axi_out_write
 
   lrc_axi_out_decode #(
       .axi_req_t(axi_req_t),
-      .WRITE    (1'b1),
-      .LIMIT    (2)
+      .WRITE    (1'b1)
   ) u_decode (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -220,7 +214,7 @@ module lrc_axi_out_write
 
   // fill buffer
   logic                          fill_valid;
-  chunk_beat_t [CHUNK_BEATS-1:0] fill_beat;
+  logic        [CHUNK_BEATS-1:0][BYTES_PER_BEAT-1:0] fill_strb;
   logic        [ COUNT_BITS-1:0] fill_count;
   logic        [            5:0] fill_line;
   logic        [           51:0] fill_page;
@@ -234,7 +228,7 @@ module lrc_axi_out_write
 
   // spare beat, taken while a finished chunk waits in the fill buffer
   logic                          spare_valid;
-  chunk_beat_t                   spare_beat;
+  logic        [BYTES_PER_BEAT-1:0] spare_strb;
   logic        [            5:0] spare_line;
   logic        [           51:0] spare_page;
   logic                          spare_above_4g;
@@ -397,19 +391,18 @@ module lrc_axi_out_write
         fill_page     <= cmd_page;
         fill_above_4g <= cmd_above_4g;
         for (int b = 0; b < CHUNK_BEATS; b++) begin
-          fill_beat[b].strb <= '0;
+          fill_strb[b] <= '0;
         end
       end
-      fill_beat[fill_index[1:0]].data <= s_axi_req.w.data;
-      fill_beat[fill_index[1:0]].strb <= drain.drain ? '0 : s_axi_req.w.strb;
+      fill_strb[fill_index[1:0]] <= drain.drain ? '0 : s_axi_req.w.strb;
     end else if (spare_move) begin
       fill_line     <= spare_line;
       fill_page     <= spare_page;
       fill_above_4g <= spare_above_4g;
       for (int b = 1; b < CHUNK_BEATS; b++) begin
-        fill_beat[b].strb <= '0;
+        fill_strb[b] <= '0;
       end
-      fill_beat[0] <= spare_beat;
+      fill_strb[0] <= spare_strb;
     end
   end
 
@@ -426,8 +419,7 @@ module lrc_axi_out_write
 
   always_ff @(posedge clk) begin
     if (spare_take) begin
-      spare_beat.data <= s_axi_req.w.data;
-      spare_beat.strb <= drain.drain ? '0 : s_axi_req.w.strb;
+      spare_strb      <= drain.drain ? '0 : s_axi_req.w.strb;
       spare_line      <= beat_address[11:6];
       spare_page      <= cmd_page;
       spare_above_4g  <= cmd_above_4g;
@@ -475,7 +467,7 @@ module lrc_axi_out_write
   always_comb begin
     for (int i = 0; i < CHUNK_DW; i++) begin
       load_be[i] = (fill_marker || i / DW_PER_BEAT >= int'(fill_count)) ? 4'h0
-                   : fill_beat[i/DW_PER_BEAT].strb[4*(i%DW_PER_BEAT)+:4];
+                   : fill_strb[i/DW_PER_BEAT][4*(i%DW_PER_BEAT)+:4];
       load_nonzero[i] = load_be[i] != 4'h0;
       load_full[i] = load_be[i] == 4'hF;
       load_start_ok[i] = load_be[i] == 4'hF || load_be[i] == 4'hE || load_be[i] == 4'hC ||
@@ -548,7 +540,6 @@ module lrc_axi_out_write
   // EMITTER, RUN SEARCH
   // ===========================================================================
   logic                                     emit_valid;
-  logic        [CHUNK_DW-1:0][        31:0] emit_dw;
   logic        [CHUNK_DW-1:0][         3:0] emit_be;
   logic        [CHUNK_DW-1:0]               emit_remaining;  // DWs not yet in a run
   logic        [CHUNK_DW-1:0][POS_BITS-1:0] emit_run_end;
@@ -758,13 +749,24 @@ module lrc_axi_out_write
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (find || p_take) begin
-      for (int j = 0; j < DW_PER_BEAT; j++) begin
-        run_data[32*j+:32] <= data_keep[j] ? emit_dw[data_base+POS_BITS'(j)] : '0;
-      end
-    end
-  end
+  // DATA
+  // The wide data registers sit in their own module, which the layout takes
+  // as a block. The enables and selects above stay here.
+  lrc_axi_out_write_data #(
+      .CHUNK_BEATS(CHUNK_BEATS)
+  ) u_data (
+      .clk       (clk),
+      .w_data    (s_axi_req.w.data),
+      .fill_take (fill_take),
+      .fill_index(fill_index[1:0]),
+      .spare_take(spare_take),
+      .spare_move(spare_move),
+      .emit_load (emit_loaded),
+      .run_load  (find || p_take),
+      .run_base  (data_base),
+      .run_keep  (data_keep),
+      .run_data  (run_data)
+  );
 
   always_ff @(posedge clk) begin
     if (find) begin
@@ -793,9 +795,6 @@ module lrc_axi_out_write
       emit_be        <= load_be;
       emit_run_end   <= load_run_end;
       emit_line_more <= load_line_more;
-      for (int i = 0; i < CHUNK_DW; i++) begin
-        emit_dw[i] <= fill_beat[i/DW_PER_BEAT].data[4*(i%DW_PER_BEAT)+:4];
-      end
     end
   end
 

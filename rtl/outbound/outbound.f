@@ -1,9 +1,13 @@
 lrc_outbound_pkg.sv
 lrc_axi_out_window.sv
+lrc_axi_out_match.sv
+lrc_axi_out_ar_match.sv
+lrc_axi_out_aw_match.sv
 lrc_axi_out_decode.sv
 lrc_axi_out_piece.sv
 lrc_axi_out_read.sv
 lrc_axi_out_ticket.sv
+lrc_axi_out_write_data.sv
 lrc_axi_out_write.sv
 lrc_axi_out_park.sv
 lrc_axi_out.sv
