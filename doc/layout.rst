@@ -230,7 +230,8 @@ take) are listed:
    * - ``lrc_tag_tracker``
      - ``lrc_tag_table``, ``lrc_tag_read``, ``lrc_tag_write``
    * - ``lrc_axi_out``
-     - ``lrc_axi_out_park``
+     - ``lrc_axi_out_write_data``, ``lrc_axi_out_ar_match``,
+       ``lrc_axi_out_aw_match``, ``lrc_axi_out_park``
    * - ``lrc_dl_rx``
      - ``lrc_crc32_lane`` (three instances), ``lrc_dl_rx_frame``
 
@@ -238,10 +239,8 @@ Slang leaves the parameters of an instance, and the localparams of its
 module, on the black box, and the netlist reader of OpenROAD stops at a
 parameter list. ``syn/layout_blocks.tcl`` removes them in the unit's
 synthesis, which is why a block must take its defaults in every instance.
-Only the block lists of ``lrc_dl_rx``, ``lrc_dl_tx`` and ``lrc_tx_tl`` have
-been checked against the sizes of their submodules. ``lrc_axi_out_read``, the
-largest part of ``lrc_axi_out``, takes a type parameter and stays in the
-unit's own logic.
+Only the block lists of ``lrc_dl_rx``, ``lrc_dl_tx``, ``lrc_tx_tl`` and
+``lrc_axi_out`` have been checked against the sizes of their submodules.
 
 ``LRC_PNR_DRY_RUN=1`` runs none of the flow's tools. For each unit it prints
 the floorplan settings of every block and of the unit and the flow steps that
@@ -249,7 +248,7 @@ each of them would make, and it fails unless the unit's config reads exactly
 the LEF and the per-corner timing models that the block runs write, and
 takes every block as a black box in synthesis. The unit's own synthesis step
 needs the abstracts, so the dry run lists it as waiting for them.
-With ``LRC_PNR_ONLY`` set to ``lrc_dl_rx`` or to ``lrc_tx_tl``,
+With ``LRC_PNR_ONLY`` set to ``lrc_dl_rx``, ``lrc_tx_tl`` or ``lrc_axi_out``,
 ``LRC_PNR_DRY_RUN=1 make pnr`` passes on this version.
 
 Split of ``lrc_dl_rx``
@@ -441,6 +440,81 @@ No layout of ``lrc_dl_tx`` or of its blocks has been run.
 blocks. Three of them have more port bits than a core at 40 % utilization is
 likely to give pin positions, and two have port paths without a register
 (KI-112).
+
+Split of ``lrc_axi_out``
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow's synthesis step of ``lrc_axi_out`` run alone with
+``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0`` gave 107,953 cells
+before the split, against 91,766 flat in ``make synth``. The write path, not
+the read path, holds most of them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Ports (bits)
+   * - own logic of ``lrc_axi_out_write`` and its done queue
+     - 48,281
+     - 3,982
+   * - AW decode, with its window match and request register
+     - 11,080
+     - 3,170
+   * - ``lrc_axi_out_ticket``
+     - 3,772
+     - 157
+   * - AR decode, with its window match and request register
+     - 12,152
+     - 3,170
+   * - TLP queue of ``lrc_axi_out_read``
+     - 6,234
+     - 1,439
+   * - own logic of ``lrc_axi_out_read`` and its two piece modules
+     - 3,413
+     - 3,906
+   * - ``lrc_axi_out_park`` with its queue
+     - 11,217
+     - 3,114
+   * - own logic of ``lrc_axi_out``
+     - 11,804
+     - 5,432 (unit ports)
+
+The port bits count whole structs, so the ``settings`` and ``s_axi_req``
+ports of a part count in full although it reads a few fields. The window
+match takes 7,930 cells in each decode.
+
+Every block is laid out with the SDC defaults at its ports, half a cycle each
+way, because the SDC picks the unit budgets by the design's name. A block
+therefore must have no path from an input to an output, every input must
+reach a register within half a cycle, and every output must leave a register
+within half a cycle. Neither ``lrc_axi_out_read`` nor ``lrc_axi_out_write``
+can be a block whole. Both take the bus struct as a type parameter, the tag
+offers of the read path run to the takes in the same cycle, and ``p_ready``
+runs through the emitter into the fill buffer enables in about 950 ps. We cut
+them at their registers instead, and the cycle timing of every port of
+``lrc_axi_out`` is the same as before:
+
+- ``lrc_axi_out_write_data`` holds the data registers of the posted path: the
+  fill buffer, the spare beat, the 64 emitter DWs and the send stage beat,
+  with the select of 16 DWs out of 64. Their enables and the select come from
+  ``lrc_axi_out_write``, which keeps the strobes, the run-end table and all
+  control. The ``p_ready`` path stays in the unit's logic with its own budget,
+  and only its fanout into the wide registers is in the block.
+- ``lrc_axi_out_ar_match`` and ``lrc_axi_out_aw_match`` hold the request
+  register, the waiting copy of an AR, the window match, the burst rules, the
+  match register and the translation adder behind it (``lrc_axi_out_match``
+  with the settings of each channel). The route compares the translated page
+  with the bus numbers of ``settings``, which would be a path from an input to
+  an output, so it stays in ``lrc_axi_out_decode`` in the unit's logic.
+- ``lrc_axi_out_park`` keeps its queue and TLP register. Its tag take
+  follows the tag offer, ``park_expire`` and the drain in the same cycle, so
+  the take is now decided in ``lrc_axi_out``. The block reads only
+  ``ten_bit_tag_enable`` of the settings.
+
+The issue stage of the read path, with the tag handshakes, stays in the
+unit's logic, together with the write control, the write tickets, the route
+of both decodes, the NP arbiter and the re-issue store.
 
 Running
 -------

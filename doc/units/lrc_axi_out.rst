@@ -10,15 +10,25 @@ order per ID, so the two units together form the AXI subordinate.
 Source files are listed in ``rtl/outbound/outbound.f``:
 
 - ``lrc_axi_out.sv``: drain register, NP arbiter, re-issue store, local
-  configuration arbiter.
+  configuration arbiter, and the tag take of the park head.
 - ``lrc_axi_out_read.sv``: AR pacing, read command, piece register, issue.
 - ``lrc_axi_out_piece.sv``: the parameters of one read piece.
 - ``lrc_axi_out_write.sv``: AW decode, W chunks and posted runs.
+- ``lrc_axi_out_write_data.sv``: the data registers of the posted path (fill
+  buffer, spare beat, emitter DWs and send stage beat). Their enables and
+  selects stay in ``lrc_axi_out_write.sv``.
 - ``lrc_axi_out_ticket.sv``: write tickets held until their TLPs have left,
   and their paused deadlines.
-- ``lrc_axi_out_decode.sv``: request register, window match, burst rules,
-  translation and ECAM route, shared by AR and AW, and the burst shape of an AR.
-- ``lrc_axi_out_park.sv``: the park of I/O and configuration writes.
+- ``lrc_axi_out_decode.sv``: the decode shared by AR and AW, which builds the
+  request from the address channel and works out the ECAM route of the
+  matched request.
+- ``lrc_axi_out_match.sv``: request register, window match, burst rules, match
+  register and translation, and the burst shape of an AR.
+  ``lrc_axi_out_ar_match.sv`` and ``lrc_axi_out_aw_match.sv`` hold it with
+  the settings of AR and AW and without a type parameter, so that the layout
+  can take each as a block.
+- ``lrc_axi_out_park.sv``: the park of I/O and configuration writes and its
+  TLP register.
 - ``lrc_axi_out_window.sv``: window registers, window match and translation
   offsets.
 - ``lrc_outbound_pkg.sv``: tickets and tag information shared with lrc_tag_tracker.

@@ -21,9 +21,7 @@ module lrc_axi_out_write_data
 );
 
   // The layout takes this module as a block at its default chunk size, so
-  // the default must stay equal to the chunk size of lrc_axi_out_write. The
-  // controls come from registers of the write path through a few gates, and
-  // only their fanout to the wide registers is here.
+  // the default must stay equal to the chunk size of lrc_axi_out_write.
   beat_t [CHUNK_BEATS-1:0]       fill_data;
   beat_t                         spare_data;
   logic  [   CHUNK_DW-1:0][31:0] emit_dw;
