@@ -982,6 +982,11 @@ All runs below used the RTL of this version unless said otherwise.
   After the clock tree its worst setup path was -591.7 ps on
   ``write_ready``, which follows the ``read`` input through a few gates
   and gets no time under the half-cycle default on both ports.
+- ``lrc_axi_out`` on earlier sources, with ``lrc_axi_out_park`` as its only
+  block: the block stopped in pin placement on a core at 40 % utilization.
+  It had 3,114 port bits, most of them the whole ``settings`` port. That
+  block also had paths from its tag offer and expiry inputs to its take
+  outputs, which the split above removes.
 
 In the ``lrc_regs`` runs on earlier sources, setup failed on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``,
