@@ -48,10 +48,27 @@ module lrc_axi_out_write_data
   end
 
   // SEND STAGE BEAT
+  // DW j of the beat is DW run_base + j of the chunk, modulo the chunk. The
+  // DWs are rotated down by run_base, the largest step first, so that the 16
+  // lanes share the selects and only the DWs that reach them are kept.
+  // Sixteen separate selects out of 64 DWs share none and take several times
+  // the cells.
+  logic [CHUNK_DW-1:0][31:0] rotated[POS_BITS+1];
+
+  always_comb begin
+    rotated[0] = emit_dw;
+    for (int level = 0; level < POS_BITS; level++) begin
+      for (int i = 0; i < CHUNK_DW; i++) begin
+        rotated[level+1][i] = run_base[POS_BITS-1-level] ?
+            rotated[level][(i+(CHUNK_DW >> (level + 1)))%CHUNK_DW] : rotated[level][i];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (run_load) begin
       for (int j = 0; j < DW_PER_BEAT; j++) begin
-        run_data[32*j+:32] <= run_keep[j] ? emit_dw[run_base+POS_BITS'(j)] : '0;
+        run_data[32*j+:32] <= run_keep[j] ? rotated[POS_BITS][j] : '0;
       end
     end
   end
