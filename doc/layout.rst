@@ -516,6 +516,44 @@ The issue stage of the read path, with the tag handshakes, stays in the
 unit's logic, together with the write control, the write tickets, the route
 of both decodes, the NP arbiter and the re-issue store.
 
+The same hierarchical synthesis after the split gave the match stages and
+the park below. The send stage of ``lrc_axi_out_write_data`` first took 16
+separate selects of one DW out of 64, and the block came to 39,901 cells.
+It now rotates the 64 DWs by the start DW in one shared rotator, and the
+flow's synthesis step of the block alone gives the figure below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Ports (bits)
+     - Laid out in
+   * - ``lrc_axi_out_write_data``
+     - 28,062
+     - 1,054
+     - block
+   * - ``lrc_axi_out_ar_match``
+     - 11,957
+     - 2,517
+     - block
+   * - ``lrc_axi_out_aw_match``
+     - 11,078
+     - 2,414
+     - block
+   * - ``lrc_axi_out_park``, with its queue
+     - 11,182
+     - 1,010
+     - block
+   * - everything else, counted by module
+     - 36,969
+     - 5,432 (unit ports)
+     - unit
+
+The last row still counts the TLP queue of the read path with its
+payload, which the read path never writes (6,234 cells). The flat synthesis
+of the unit level removes those registers.
+
 Running
 -------
 
