@@ -625,6 +625,11 @@ blocks did not change, so no unit was laid out again. None of these units
 has a memory macro, so tying the port delays to flip-flops only picks the
 same reference pins as their runs did.
 
+The ``lrc_axi_out_park`` row is of this version and was laid out alone
+with three cores, in the work folder and with the flow steps of
+``LRC_PNR_ONLY=lrc_axi_out make pnr``. The other three blocks and the unit
+level of ``lrc_axi_out`` have not been run.
+
 The two block rows of ``lrc_tx_tl`` are of this version and were printed by
 ``LRC_PNR_ONLY=lrc_tx_tl LRC_PNR_CORES=4 make pnr``. The unit level of
 ``lrc_tx_tl`` was not reached (KI-2).
@@ -769,6 +774,22 @@ finished, so the unit level was not run again (KI-84).
      - 0
      - 26
      - 6.5
+     - met
+   * - ``lrc_axi_out_park`` (block of ``lrc_axi_out``)
+     - 10,441
+     - 1,501.2
+     - 41.0
+     - 0.0
+     - 0.0
+     - 25.1
+     - 672.8
+     - 44.0
+     - 839.8
+     - 25.1
+     - 0
+     - 0
+     - 31
+     - 4.0
      - met
    * - ``lrc_tx_posted_data`` (block of ``lrc_tx_tl``)
      - -
@@ -1025,6 +1046,12 @@ All runs below used the RTL of this version unless said otherwise.
   It had 3,114 port bits, most of them the whole ``settings`` port. That
   block also had paths from its tag offer and expiry inputs to its take
   outputs, which the split above removes.
+- ``lrc_axi_out_park`` of this version, alone with three cores: finished,
+  in the table. Its 1,010 port bits fit the core at 40 % utilization. Setup
+  at WC has 225.9 ps to spare on the worst port path, and hold at BC 25.1 ps,
+  the removal check of the queue count. The clock reached the registers
+  between 103.5 ps (earliest over both corners) and 199.3 ps (latest), with
+  a WC skew of 23.7 ps.
 
 In the ``lrc_regs`` runs on earlier sources, setup failed on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``,
@@ -1038,7 +1065,8 @@ worst input path into a register runs from ``ecc`` to a CORRECTED count
 (557.4 ps), and the decode paths from the request register have 1,113.7 ps
 to spare.
 
-Not run: the two-level runs of the large units other than ``lrc_dl_rx``.
+Not run: the two-level runs of the large units other than ``lrc_dl_rx``,
+and the blocks of ``lrc_axi_out`` other than ``lrc_axi_out_park``.
 
 Gate-level check
 ----------------
