@@ -550,9 +550,11 @@ flow's synthesis step of the block alone gives the figure below.
      - 5,432 (unit ports)
      - unit
 
-The last row still counts the TLP queue of the read path with its
-payload, which the read path never writes (6,234 cells). The flat synthesis
-of the unit level removes those registers.
+The last row counts the TLP queue of the read path with its payload
+registers, which are only ever written with zeros (6,234 cells in all). A
+flat synthesis can drop those registers, but the unit level has not yet been
+synthesized with the four blocks as black boxes, so its own cell count is
+not known.
 
 Running
 -------
