@@ -283,7 +283,8 @@ take) are listed:
    * - ``lrc_tag_tracker``
      - ``lrc_tag_write``, ``lrc_tag_table_query``, ``lrc_tag_table_release``
    * - ``lrc_axi_out``
-     - ``lrc_axi_out_park``
+     - ``lrc_axi_out_write_data``, ``lrc_axi_out_ar_match``,
+       ``lrc_axi_out_aw_match``, ``lrc_axi_out_park``
    * - ``lrc_dl_rx``
      - ``lrc_crc32_lane`` (three instances), ``lrc_dl_rx_frame``
 
@@ -292,10 +293,8 @@ module, on the black box, and the netlist reader of OpenROAD stops at a
 parameter list. ``syn/layout_blocks.tcl`` removes them in the unit's
 synthesis, which is why a block must take its defaults in every instance.
 The block lists of ``lrc_dl_rx``, ``lrc_dl_tx``, ``lrc_tx_tl``,
-``lrc_rx_tl``, ``lrc_tag_tracker`` and ``lrc_axi_in`` have been checked
-against the sizes of their submodules. ``lrc_axi_out_read``, the
-largest part of ``lrc_axi_out``, takes a type parameter and stays in the
-unit's own logic.
+``lrc_rx_tl``, ``lrc_tag_tracker``, ``lrc_axi_in`` and ``lrc_axi_out``
+have been checked against the sizes of their submodules.
 
 ``LRC_PNR_DRY_RUN=1`` runs none of the flow's tools. For each unit it prints
 the floorplan settings of every block and of the unit and the flow steps that
@@ -303,7 +302,7 @@ each of them would make, and it fails unless the unit's config reads exactly
 the LEF and the per-corner timing models that the block runs write, and
 takes every block as a black box in synthesis. The unit's own synthesis step
 needs the abstracts, so the dry run lists it as waiting for them.
-With ``LRC_PNR_ONLY`` set to ``lrc_dl_rx`` or to ``lrc_tx_tl``,
+With ``LRC_PNR_ONLY`` set to ``lrc_dl_rx``, ``lrc_tx_tl`` or ``lrc_axi_out``,
 ``LRC_PNR_DRY_RUN=1 make pnr`` passes on this version.
 
 Split of ``lrc_dl_rx``
@@ -973,6 +972,121 @@ unit's synthesis before the ring reader's job queue was rewritten
 (``lrc_axi_in`` notes, Synthesis). Layout adds wire delay and clock skew to
 it, so it is the path to watch at the unit level.
 
+Split of ``lrc_axi_out``
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow's synthesis step of ``lrc_axi_out`` run alone with
+``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0`` gave 107,953 cells
+before the split, against 91,766 flat in ``make synth``. The write path, not
+the read path, holds most of them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Ports (bits)
+   * - own logic of ``lrc_axi_out_write`` and its done queue
+     - 48,281
+     - 3,982
+   * - AW decode, with its window match and request register
+     - 11,080
+     - 3,170
+   * - ``lrc_axi_out_ticket``
+     - 3,772
+     - 157
+   * - AR decode, with its window match and request register
+     - 12,152
+     - 3,170
+   * - TLP queue of ``lrc_axi_out_read``
+     - 6,234
+     - 1,439
+   * - own logic of ``lrc_axi_out_read`` and its two piece modules
+     - 3,413
+     - 3,906
+   * - ``lrc_axi_out_park`` with its queue
+     - 11,217
+     - 3,114
+   * - own logic of ``lrc_axi_out``
+     - 11,804
+     - 5,432 (unit ports)
+
+The port bits count whole structs, so the ``settings`` and ``s_axi_req``
+ports of a part count in full although it reads a few fields. The window
+match takes 7,930 cells in each decode.
+
+Every block is laid out with the SDC defaults at its ports, half a cycle each
+way, because the SDC picks the unit budgets by the design's name. A block
+therefore must have no path from an input to an output, every input must
+reach a register within half a cycle, and every output must leave a register
+within half a cycle. Neither ``lrc_axi_out_read`` nor ``lrc_axi_out_write``
+can be a block whole. Both take the bus struct as a type parameter, the tag
+offers of the read path run to the takes in the same cycle, and ``p_ready``
+runs through the emitter into the fill buffer enables in about 950 ps. We cut
+them at their registers instead, and the cycle timing of every port of
+``lrc_axi_out`` is the same as before:
+
+- ``lrc_axi_out_write_data`` holds the data registers of the posted path: the
+  fill buffer, the spare beat, the 64 emitter DWs and the send stage beat,
+  with the select of 16 DWs out of 64. Their enables and the select come from
+  ``lrc_axi_out_write``, which keeps the strobes, the run-end table and all
+  control. The ``p_ready`` path stays in the unit's logic with its own budget,
+  and only its fanout into the wide registers is in the block.
+- ``lrc_axi_out_ar_match`` and ``lrc_axi_out_aw_match`` hold the request
+  register, the waiting copy of an AR, the window match, the burst rules, the
+  match register and the translation adder behind it (``lrc_axi_out_match``
+  with the settings of each channel). The route compares the translated page
+  with the bus numbers of ``settings``, which would be a path from an input to
+  an output, so it stays in ``lrc_axi_out_decode`` in the unit's logic.
+- ``lrc_axi_out_park`` keeps its queue and TLP register. Its tag take
+  follows the tag offer, ``park_expire`` and the drain in the same cycle, so
+  the take is now decided in ``lrc_axi_out``. The block reads only
+  ``ten_bit_tag_enable`` of the settings.
+
+The issue stage of the read path, with the tag handshakes, stays in the
+unit's logic, together with the write control, the write tickets, the route
+of both decodes, the NP arbiter and the re-issue store.
+
+The same hierarchical synthesis after the split gave the match stages and
+the park below. The send stage of ``lrc_axi_out_write_data`` first took 16
+separate selects of one DW out of 64, and the block came to 39,901 cells.
+It now rotates the 64 DWs by the start DW in one shared rotator, and the
+flow's synthesis step of the block alone gives the figure below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Ports (bits)
+     - Laid out in
+   * - ``lrc_axi_out_write_data``
+     - 28,062
+     - 1,054
+     - block
+   * - ``lrc_axi_out_ar_match``
+     - 11,957
+     - 2,517
+     - block
+   * - ``lrc_axi_out_aw_match``
+     - 11,078
+     - 2,414
+     - block
+   * - ``lrc_axi_out_park``, with its queue
+     - 11,182
+     - 1,010
+     - block
+   * - everything else, counted by module
+     - 36,969
+     - 5,432 (unit ports)
+     - unit
+
+The last row counts the TLP queue of the read path with its payload
+registers, which are only ever written with zeros (6,234 cells in all). A
+flat synthesis can drop those registers, but the unit level has not yet been
+synthesized with the four blocks as black boxes, so its own cell count is
+not known.
+
 Running
 -------
 
@@ -1045,6 +1159,11 @@ that they were laid out from, and the sources of the two ``lrc_dl_rx``
 blocks did not change, so no unit was laid out again. None of these units
 has a memory macro, so tying the port delays to flip-flops only picks the
 same reference pins as their runs did.
+
+The ``lrc_axi_out_park`` row is of this version and was laid out alone
+with three cores, in the work folder and with the flow steps of
+``LRC_PNR_ONLY=lrc_axi_out make pnr``. The other three blocks and the unit
+level of ``lrc_axi_out`` have not been run.
 
 The two block rows of ``lrc_tx_tl`` are of this version and were printed by
 ``LRC_PNR_ONLY=lrc_tx_tl LRC_PNR_CORES=4 make pnr``. The unit level of
@@ -1190,6 +1309,22 @@ finished, so the unit level was not run again (KI-84).
      - 0
      - 26
      - 6.5
+     - met
+   * - ``lrc_axi_out_park`` (block of ``lrc_axi_out``)
+     - 10,441
+     - 1,501.2
+     - 41.0
+     - 0.0
+     - 0.0
+     - 25.1
+     - 672.8
+     - 44.0
+     - 839.8
+     - 25.1
+     - 0
+     - 0
+     - 31
+     - 4.0
      - met
    * - ``lrc_tx_posted_data`` (block of ``lrc_tx_tl``)
      - -
@@ -1478,6 +1613,17 @@ All runs below used the RTL of this version unless said otherwise.
   After the clock tree its worst setup path was -591.7 ps on
   ``write_ready``, which follows the ``read`` input through a few gates
   and gets no time under the half-cycle default on both ports.
+- ``lrc_axi_out`` on earlier sources, with ``lrc_axi_out_park`` as its only
+  block: the block stopped in pin placement on a core at 40 % utilization.
+  It had 3,114 port bits, most of them the whole ``settings`` port. That
+  block also had paths from its tag offer and expiry inputs to its take
+  outputs, which the split above removes.
+- ``lrc_axi_out_park`` of this version, alone with three cores: finished,
+  in the table. Its 1,010 port bits fit the core at 40 % utilization. Setup
+  at WC has 225.9 ps to spare on the worst port path, and hold at BC 25.1 ps,
+  the removal check of the queue count. The clock reached the registers
+  between 103.5 ps (earliest over both corners) and 199.3 ps (latest), with
+  a WC skew of 23.7 ps.
 
 - ``lrc_axi_in`` (blocks ``lrc_axi_in_write``, ``lrc_axi_in_data`` and
   ``lrc_axi_in_read``): not laid out. Only the flow's synthesis step of each
