@@ -51,8 +51,10 @@ export POST_FINAL_REPORT_TCL = $(LRC_ROOT)/syn/layout_report.tcl
 # defaults and that have no type parameter (which a black box cannot take)
 # are listed.
 LRC_UNIT_BLOCKS_lrc_axi_in      = lrc_axi_in_write lrc_axi_in_read lrc_axi_in_cpl
-LRC_UNIT_BLOCKS_lrc_dl_tx       = lrc_dl_tx_lines lrc_dl_tx_buffer lrc_dl_tx_window lrc_dl_tx_insert \
-                                  lrc_crc32_lane lrc_dl_tx_replay lrc_dl_tx_frame
+# The frame stage and the replay control of lrc_dl_tx pass signals from one
+# block to another within the cycle. A block run leaves only half a cycle on
+# each side of a port, so they stay in the unit's own logic.
+LRC_UNIT_BLOCKS_lrc_dl_tx       = lrc_dl_tx_lines lrc_dl_tx_buffer lrc_dl_tx_insert lrc_crc32_lane
 LRC_UNIT_BLOCKS_lrc_tx_tl       = lrc_tx_out_fifo lrc_tx_posted_data
 LRC_UNIT_BLOCKS_lrc_rx_tl       = lrc_rx_parse lrc_rx_header lrc_rx_store
 LRC_UNIT_BLOCKS_lrc_tag_tracker = lrc_tag_table lrc_tag_read lrc_tag_write

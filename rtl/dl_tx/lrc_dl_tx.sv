@@ -161,6 +161,8 @@ module lrc_dl_tx
   // ===========================================================================
   logic  [   SLOT_DWS-1:0][31:0] slot_data;
   logic  [   SLOT_DWS-1:0]       slot_bad;
+  logic  [DW_PER_BEAT-1:0][31:0] window;
+  logic  [DW_PER_BEAT-1:0]       window_bad;
   logic  [            4:0]       consume;
   logic                          replay_load;
   pos_t                          replay_start;
@@ -168,29 +170,76 @@ module lrc_dl_tx
   logic                          ring_clean;
   logic                          restoring;
   logic  [SLOT_POS_BITS:0]       loaded;
-  logic  [      SLOTS-1:0]       slot_appended;
   logic                          place;
   logic  [  SLOT_BITS-1:0]       place_slot;
   beat_t                         place_data;
   logic  [            7:0]       place_bad;
 
-  lrc_dl_tx_lines #(
-      .SLOTS(SLOTS)
-  ) u_lines (
-      .clk           (clk),
-      .chunk_valid   (chunk_valid),
-      .chunk_data    (chunk_data),
-      .chunk_count   (chunk_count),
-      .chunk_bad     (chunk_bad),
-      .write_slot_pos(write_pos[SLOT_POS_BITS-1:0]),
-      .slot_appended (slot_appended),
-      .place         (place),
-      .place_slot    (place_slot),
-      .place_data    (place_data),
-      .place_bad     (place_bad),
-      .slot_data     (slot_data),
-      .slot_bad      (slot_bad)
-  );
+  // LINE SLICES
+  // The lines hold each buffer DW with its bad flag as a 33-bit word, split
+  // into three slices of 11 bits that are laid out as one block.
+  localparam int unsigned WORD_BITS = 33;
+  localparam int unsigned SLICES = 3;
+  localparam int unsigned SLICE_BITS = WORD_BITS / SLICES;
+
+  typedef logic [WORD_BITS-1:0] word_t;
+
+  word_t [DW_PER_BEAT-1:0] chunk_words;
+  word_t [DW_PER_BEAT-1:0] place_words;
+  word_t [   SLOT_DWS-1:0] slot_words;
+  word_t [DW_PER_BEAT-1:0] window_words;
+
+  always_comb begin
+    for (int unsigned dw = 0; dw < DW_PER_BEAT; dw++) begin
+      chunk_words[dw] = {chunk_bad, chunk_data[32*dw+:32]};
+      place_words[dw] = {place_bad[dw/2], place_data[32*dw+:32]};
+      window[dw] = window_words[dw][31:0];
+      window_bad[dw] = window_words[dw][32];
+    end
+    for (int unsigned dw = 0; dw < SLOT_DWS; dw++) begin
+      slot_data[dw] = slot_words[dw][31:0];
+      slot_bad[dw]  = slot_words[dw][32];
+    end
+  end
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    logic [DW_PER_BEAT-1:0][SLICE_BITS-1:0] slice_chunk;
+    logic [DW_PER_BEAT-1:0][SLICE_BITS-1:0] slice_place;
+    logic [   SLOT_DWS-1:0][SLICE_BITS-1:0] slice_slots;
+    logic [DW_PER_BEAT-1:0][SLICE_BITS-1:0] slice_window;
+
+    for (genvar dw = 0; dw < DW_PER_BEAT; dw++) begin : g_beat_dw
+      assign slice_chunk[dw] = chunk_words[dw][SLICE_BITS*slice+:SLICE_BITS];
+      assign slice_place[dw] = place_words[dw][SLICE_BITS*slice+:SLICE_BITS];
+      assign window_words[dw][SLICE_BITS*slice+:SLICE_BITS] = slice_window[dw];
+    end
+
+    for (genvar dw = 0; dw < SLOT_DWS; dw++) begin : g_slot_dw
+      assign slot_words[dw][SLICE_BITS*slice+:SLICE_BITS] = slice_slots[dw];
+    end
+
+    lrc_dl_tx_lines u_lines (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .link_reset      (drain_q.link_reset),
+        .kill            (kill),
+        .chunk_valid     (chunk_valid),
+        .chunk_words     (slice_chunk),
+        .chunk_count     (chunk_count),
+        .write_slot_pos  (write_pos[SLOT_POS_BITS-1:0]),
+        .place           (place),
+        .place_slot      (place_slot),
+        .place_words     (slice_place),
+        .consume         (consume),
+        .partial         (frame_partial),
+        .partial_slot_pos(frame_partial_start[SLOT_POS_BITS-1:0]),
+        .replay_load     (replay_load),
+        .replay_slot_pos (replay_start[SLOT_POS_BITS-1:0]),
+        .replay_done     (replay_done),
+        .slot_words      (slice_slots),
+        .window          (slice_window)
+    );
+  end
 
   lrc_dl_tx_buffer #(
       .LINES(LINES),
@@ -207,7 +256,6 @@ module lrc_dl_tx
       .partial      (frame_partial),
       .partial_start(frame_partial_start),
       .slot_data    (slot_data),
-      .slot_appended(slot_appended),
       .place        (place),
       .place_slot   (place_slot),
       .place_data   (place_data),
@@ -316,9 +364,8 @@ module lrc_dl_tx
       .link_reset   (drain_q.link_reset),
       .kill         (kill),
       .tlp_enable   (dl_state == DL_ACTIVE),
-      .slot_data    (slot_data),
-      .slot_bad     (slot_bad),
-      .read_slot_pos(read_pos[SLOT_POS_BITS-1:0]),
+      .window       (window),
+      .window_bad   (window_bad),
       .available    (loaded),
       .consume      (consume),
       .desc_push    (walk_push || frame_desc_valid),
@@ -370,6 +417,12 @@ module lrc_dl_tx
     end else if (link_tx_valid && link_tx_ready) begin
       link_open <= beat_open;
     end
+  end
+
+  // every line slice windows the buffer from its read position
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice_check
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        g_slice[slice].u_lines.read_slot_pos == read_pos[SLOT_POS_BITS-1:0]);
   end
 
   // descriptors come from one source at a time

@@ -24,7 +24,6 @@ module lrc_dl_tx_buffer
     input  logic        [   POS_BITS-1:0]       partial_start,
     // stream buffer lines
     input  logic        [   SLOT_DWS-1:0][31:0] slot_data,
-    input  logic        [      SLOTS-1:0]       slot_appended,
     output logic                                place,          // a ring line enters its slot
     output logic        [  SLOT_BITS-1:0]       place_slot,
     output beat_t                               place_data,
@@ -106,6 +105,22 @@ module lrc_dl_tx_buffer
 
   assign open_slot = write_pos_q[SLOT_POS_BITS-1:DW_INDEX_BITS];
   assign tail_slot = open_slot - 1'b1;
+
+  // APPENDED LINES
+  // The line registers make the same compare. The dirty flags take their own
+  // copy, so that no path runs through the line block within the cycle.
+  logic [SLOTS-1:0] slot_appended;
+
+  always_comb begin
+    logic [SLOT_POS_BITS-1:0] offset;
+    slot_appended = '0;
+    for (int unsigned dw = 0; dw < SLOT_DWS; dw++) begin
+      offset = SLOT_POS_BITS'(dw) - write_pos_q[SLOT_POS_BITS-1:0];
+      if (chunk_valid && offset < SLOT_POS_BITS'(chunk_count)) begin
+        slot_appended[dw/DW_PER_BEAT] = 1'b1;
+      end
+    end
+  end
 
   // CUT TLP REWIND
   // A TLP cut off before its last beat holds at most 112 DWs, so the slot of

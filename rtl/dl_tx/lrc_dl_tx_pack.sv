@@ -10,11 +10,10 @@ module lrc_dl_tx_pack
     input logic link_reset,
     input logic kill,  // drop the TLP side
     input logic tlp_enable,  // TLPs may start
-    // stream buffer
-    input logic [SLOT_DWS-1:0][31:0] slot_data,
-    input logic [SLOT_DWS-1:0] slot_bad,
-    input logic [SLOT_POS_BITS-1:0] read_slot_pos,
-    input logic [SLOT_POS_BITS:0] available,  // loaded DWs from the read position
+    // stream buffer from the read position on
+    input logic [DW_PER_BEAT-1:0][31:0] window,
+    input logic [DW_PER_BEAT-1:0] window_bad,
+    input logic [SLOT_POS_BITS:0] available,  // loaded DWs
     output logic [4:0] consume,
     // descriptors in stream order
     input logic desc_push,
@@ -103,21 +102,9 @@ module lrc_dl_tx_pack
   end
 
   // ===========================================================================
-  // WINDOW ON THE STREAM BUFFER
+  // LOADED DWS
   // ===========================================================================
-  logic  [DW_PER_BEAT-1:0][DW_BITS-1:0] window;
-  logic  [DW_PER_BEAT-1:0]              window_bad;
-  slot_t                                have;
-
-  lrc_dl_tx_window #(
-      .SLOTS(SLOT_DWS / DW_PER_BEAT)
-  ) u_window (
-      .slot_data    (slot_data),
-      .slot_bad     (slot_bad),
-      .read_slot_pos(read_slot_pos),
-      .window       (window),
-      .window_bad   (window_bad)
-  );
+  slot_t have;
 
   assign have = (available >= (SLOT_POS_BITS + 1)'(DW_PER_BEAT)) ? BEAT_DWS : slot_t'(available);
 
