@@ -220,9 +220,8 @@ take) are listed:
    * - ``lrc_axi_in``
      - ``lrc_axi_in_write``, ``lrc_axi_in_read``, ``lrc_axi_in_cpl``
    * - ``lrc_dl_tx``
-     - ``lrc_dl_tx_lines``, ``lrc_dl_tx_buffer``, ``lrc_dl_tx_window``,
-       ``lrc_dl_tx_insert``, ``lrc_crc32_lane`` (two instances),
-       ``lrc_dl_tx_replay``, ``lrc_dl_tx_frame``
+     - ``lrc_dl_tx_lines`` (three instances), ``lrc_dl_tx_buffer``,
+       ``lrc_dl_tx_insert``, ``lrc_crc32_lane`` (two instances)
    * - ``lrc_tx_tl``
      - ``lrc_tx_out_fifo``, ``lrc_tx_posted_data``
    * - ``lrc_rx_tl``
@@ -356,91 +355,92 @@ The unit level thus has about 31,000 cells of its own beside the two blocks.
 Split of ``lrc_dl_tx``
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The packer and the stream buffer of ``lrc_dl_tx`` are cut at their stage
-boundaries into submodules that can be blocks. The cycle timing of every port
-is the same as with the packer and the buffer whole.
+A block run leaves half a cycle on each side of every port, so a path from
+an input of a block to one of its outputs has no time at all there. The
+blocks of ``lrc_dl_tx`` are cut so that a register inside the block drives
+or captures every port. The logic that passes signals from one block to
+another within the cycle stays in the unit's own logic, where the unit run
+times each such path whole against the block abstracts:
 
-- ``lrc_dl_tx_lines`` holds the eight stream buffer lines. It aligns fresh
-  chunks to the write position and writes the lines that the buffer fills
-  from the replay ring.
-- ``lrc_dl_tx_window`` reads the packer's window of 16 DWs from the lines. It
-  selects the line of the read position and the next one, and shifts the pair
-  by the DW offset.
+- The frame stage (``lrc_dl_tx_frame``) takes a beat according to the ring
+  room, the buffer room, the descriptor room and the replay state, and drives
+  the chunk, descriptor and index signals of the same cycle.
+- The replay control (``lrc_dl_tx_replay``) forms the ring room, the start
+  enable, the index port grant and the replay load and done from the buffer
+  pointers and the state of the frame stage and the packer.
+- The packer's own logic takes the window and the loaded count and returns
+  ``consume`` in the same cycle.
+
+The blocks are:
+
+- ``lrc_dl_tx_lines`` holds an 11-bit slice of every word of the 128-DW
+  stream buffer, where a word is a DW with its bad flag (33 bits), so the
+  unit has three of them. It aligns fresh chunks to the write position,
+  writes the lines that the buffer fills from the replay ring, and forms its
+  slice of the packer's window of 16 DWs from the line of the read position
+  and the next one. It keeps its own copy of the seven low bits of the read
+  position, which makes the same moves as ``read_pos`` in the buffer, so the
+  window leaves from registers. An assertion in ``lrc_dl_tx`` compares every
+  copy with ``read_pos`` in simulation.
+- ``lrc_dl_tx_buffer`` holds the pointers, the write-back and fill of the
+  replay ring, and the ring RAM with its ECC. It forms the flags of the lines
+  that a chunk appends to from its own write position, with the same compare
+  as the line block.
 - ``lrc_dl_tx_insert`` holds the two stages in which a packed beat waits for
   its LCRC, the LCRC insertion and the output queue.
 - The two LCRC lanes of the packer are ``lrc_crc32_lane`` with its default
   parameters, the same block as in ``lrc_dl_rx``.
 
-The sizes come from the flow's synthesis step of ``lrc_dl_tx`` run alone with
-``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=0`` (147,381 cells in
-all). The cells of a part include its submodules.
+The cycle timing of every port of ``lrc_dl_tx`` is the same as with the
+stream buffer and the packer whole.
+
+The figures below come from the flow's synthesis step of each block alone,
+as ``scripts/pnr.sh`` runs it, timed with OpenSTA at WC against
+``syn/constraint.sdc``. The clock is ideal and there are no wires, so the
+layout has less time than this. Slack is the worst setup slack in ps of the
+paths from the block's inputs to its registers and from its registers to its
+outputs. No block has a path from an input to an output.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part
+   * - Block
      - Cells
+     - Area (µm²)
      - Ports (bits)
-     - Laid out in
+     - Input to register
+     - Register to output
    * - ``lrc_dl_tx_lines``
-     - 28,723
-     - 5,283
-     - block
-   * - ``lrc_dl_tx_buffer``, with the ring RAM and its ECC
-     - 25,634
-     - 4,731
-     - block
-   * - ``lrc_dl_tx_window``
-     - 18,653
-     - 4,759
-     - block
-   * - ``lrc_dl_tx_insert``, with its output queue
-     - 16,395
+     - 18,090
+     - 2,018.4
+     - 1,979
+     - 428.8
+     - 320.1
+   * - ``lrc_dl_tx_buffer``, with the ring RAM
+     - 16,939
+     - 14,545.2
+     - 4,723
+     - 193.5
+     - 163.3
+   * - ``lrc_dl_tx_insert``
+     - 16,349
+     - 2,671.1
      - 1,157
-     - block
-   * - ``lrc_crc32_lane``, two instances
-     - 13,742 and 14,309
+     - 599.9
+     - 531.3
+   * - ``lrc_crc32_lane``
+     - 13,898
+     - 2,001.4
      - 579
-     - block
-   * - ``lrc_dl_tx_replay``
-     - 8,424
-     - 6,656
-     - block
-   * - ``lrc_dl_tx_frame``
-     - 5,351
-     - 1,356
-     - block
-   * - own logic of ``lrc_dl_tx_pack``
-     - 10,398
-     - 4,888
-     - unit
-   * - ``lrc_dl_tx_dllp``
-     - 1,485
-     - 2,254
-     - unit
-   * - own logic of ``lrc_dl_tx``
-     - 4,267
-     - 3,619 (unit ports)
-     - unit
+     - 195.6
+     - 837.7
 
-The unit level keeps 16,150 cells. The logic that was the packer's own
-(60,493 cells in the same kind of run before the split) now takes 32,261
-cells in the packer, the window and the insert stage without its queue. Most
-of the difference is the window, which selected each of its DWs out of all
-128 stream buffer DWs before. Split into four lane groups of four DWs with a
-128:1 select each, the window took 28,383 to 28,682 cells per group,
-because a group cannot share the selects of the others.
-
-``LRC_SYNTH_ONLY=lrc_dl_tx make synth`` of this version synthesizes the unit
-flat, as before the split. It gives 135,851 cells and meets 1.876 ns, with
-104.2 ps to spare on the worst path (``replay_empty``, 19 levels) and 321.5 ps
-on the worst register-to-register path.
-
-No layout of ``lrc_dl_tx`` or of its blocks has been run.
-``LRC_PNR_ONLY=lrc_dl_tx LRC_PNR_DRY_RUN=1 make pnr`` passes with these
-blocks. Three of them have more port bits than a core at 40 % utilization is
-likely to give pin positions, and two have port paths without a register
-(KI-112).
+Each slice of the lines repeats the append compare and the selects of the
+others, so the three come to 54,270 cells. With the blocks as black boxes,
+the flow's synthesis of the unit gives 24,869 cells and 6,242.4 µm² of its
+own logic, of which the replay index RAM takes 3,350 µm². In the unit's own
+logic alone, with paths through the blocks left out, the worst setup slack
+is 268.2 ps on ``replay_empty`` and 269.6 ps on ``tlp_ready``.
 
 Running
 -------

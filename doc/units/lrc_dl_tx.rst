@@ -10,10 +10,12 @@ NAK, InitFC and UpdateFC DLLPs for the receive side.
 
 Source files are listed in ``rtl/dl_tx/dl_tx.f``:
 
-- ``lrc_dl_tx.sv``: top, wiring and ECC injection pulses.
+- ``lrc_dl_tx.sv``: top, wiring, ECC injection pulses and the three bit slices of the stream buffer lines.
 - ``lrc_dl_tx_frame.sv``: input register, header encoding, framing DW, packet-form chunks.
-- ``lrc_dl_tx_buffer.sv``: stream buffer of eight ring lines, replay ring RAM, line write-back, replay fill and its parked line.
-- ``lrc_dl_tx_pack.sv``: descriptor queue, beat layout, LCRC lanes, LCRC insertion, output queue.
+- ``lrc_dl_tx_lines.sv``: one 11-bit slice of every stream buffer word (DW and bad flag), chunk alignment, the packer window and a copy of the low read position bits.
+- ``lrc_dl_tx_buffer.sv``: stream buffer pointers and dirty lines, replay ring RAM, line write-back, replay fill and its parked line.
+- ``lrc_dl_tx_pack.sv``: descriptor queue, beat layout, LCRC lanes.
+- ``lrc_dl_tx_insert.sv``: LCRC insertion and output queue.
 - ``lrc_dl_tx_dllp.sv``: DLLP selection and CRC.
 - ``lrc_dl_tx_replay.sv``: sequence numbers, ACK/NAK handling, replay index, replay timer, REPLAY_NUM, replay walker.
 
