@@ -442,6 +442,11 @@ own logic, of which the replay index RAM takes 3,350 µm². In the unit's own
 logic alone, with paths through the blocks left out, the worst setup slack
 is 268.2 ps on ``replay_empty`` and 269.6 ps on ``tlp_ready``.
 
+``LRC_SYNTH_ONLY=lrc_dl_tx make synth`` of this version synthesizes the unit
+flat. It gives 137,952 cells and meets 1.876 ns, with 190.9 ps to spare on the
+worst path (``replay_empty``, 15 levels) and 286.2 ps on the worst
+register-to-register path.
+
 Running
 -------
 

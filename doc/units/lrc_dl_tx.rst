@@ -472,13 +472,13 @@ Known limitations
   is being disabled or is down.
 - The replay timer starts when the ending beat is issued by the packer, up to
   the output queue depth of cycles before it leaves ``link_tx``.
-- The unit maps to 160,848 cells and 35,037.2 um2, with +387.2 ps of
+- The unit maps to 137,952 cells and 32,876.3 um2, with +286.2 ps of
   register-to-register slack at the slow corner. This was measured with the
   synthesis step and timing script of ``make synth`` run for this unit alone
   (``LRC_SYNTH_ONLY=lrc_dl_tx``). The deepest register path is the packer
-  stage, from the descriptor read pointer to the buffer read position (26
-  levels). Every path meets the clock, the worst by 43.0 ps (``replay_empty``,
-  21 levels). ``tlp_ready`` runs 16 levels from the ring write position
-  through the ring room check and the frame stage take, and meets its 700 ps
-  output budget by 285.6 ps. lrc_tx_tl needs only 196 ps behind that port, so
+  stage, from the descriptor read pointer to the buffer read position (30
+  levels). Every path meets the clock, the worst by 190.9 ps (``replay_empty``,
+  15 levels). ``tlp_ready`` runs 17 levels from the header register of the
+  frame stage through the ring room check and the take, and meets its 700 ps
+  output budget by 316.5 ps. lrc_tx_tl needs only 196 ps behind that port, so
   the SDC gives this side the larger share of the net.
