@@ -447,6 +447,12 @@ flat. It gives 137,952 cells and meets 1.876 ns, with 190.9 ps to spare on the
 worst path (``replay_empty``, 15 levels) and 286.2 ps on the worst
 register-to-register path.
 
+``LRC_PNR_ONLY=lrc_dl_tx LRC_PNR_DRY_RUN=1 make pnr`` passes with these
+blocks. Of them, ``lrc_dl_tx_insert`` is laid out clean and
+``lrc_dl_tx_buffer`` fails setup at the write data of its ring RAM (see the
+runs below and KI-112). ``lrc_dl_tx_lines`` and the unit level have not
+been laid out.
+
 Running
 -------
 
@@ -521,6 +527,11 @@ same reference pins as their runs did.
 The two block rows of ``lrc_tx_tl`` are of this version and were printed by
 ``LRC_PNR_ONLY=lrc_tx_tl LRC_PNR_CORES=4 make pnr``. The unit level of
 ``lrc_tx_tl`` was not reached (KI-2).
+
+The block rows of ``lrc_dl_tx`` are of this version. Each block was laid
+out alone with the flow steps and die sizing of ``scripts/pnr.sh`` and three
+cores, so ``make pnr`` has not printed them, and the unit level of
+``lrc_dl_tx`` was not run (KI-112).
 
 Rows without a recovery or removal figure come from runs on earlier
 constraints, in which ``rst_n`` was a false path and had no port delay, so
@@ -679,6 +690,38 @@ finished, so the unit level was not run again (KI-84).
      - -
      - -
      - FAILED (global routing)
+   * - ``lrc_dl_tx_insert`` (block of ``lrc_dl_tx``)
+     - 17,271
+     - 2,854.7
+     - 42.9
+     - 0.0
+     - 0.0
+     - 14.4
+     - 1,026.1
+     - 26.7
+     - 827.9
+     - 22.4
+     - 0
+     - 0
+     - 53
+     - 6.7
+     - met
+   * - ``lrc_dl_tx_buffer`` (block of ``lrc_dl_tx``)
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - FAILED (stopped in global routing, setup at WC after the clock tree)
 
 "Ports only" means that every failing path starts or ends at a unit port
 and that the register-to-register paths meet setup and hold, as in the
@@ -913,6 +956,20 @@ All runs below used the RTL of this version unless said otherwise.
   After the clock tree its worst setup path was -591.7 ps on
   ``write_ready``, which follows the ``read`` input through a few gates
   and gets no time under the half-cycle default on both ports.
+- ``lrc_dl_tx`` blocks, one at a time with three cores, laid out the way
+  ``scripts/pnr.sh`` lays out a block. ``lrc_dl_tx_insert`` finished clean
+  (53 minutes, 6.7 GB), with 142.6 ps of setup slack at WC on a port path
+  and a WC skew of 31.8 ps. ``lrc_dl_tx_buffer`` took a die of 193.95 µm
+  from the 40 % utilization, and the flow's macro placer needed 22 minutes
+  for its eight ring RAM macros. After the clock tree its worst setup path
+  at WC was -155.2 ps, with 391 endpoints in violation, all of them write
+  data pins of the ring RAM macros. The path runs from a ``slot_data``
+  input through the write-back line select and the SECDED encoder (about
+  870 ps with the wires), and the input delay already holds half a cycle
+  plus the block's skew of 149.7 ps. The clock tree also left the macro
+  clock pins slow, four macros on one buffer with slews up to 697 ps. The
+  run was stopped in global routing, and hold after the clock tree was
+  -3.1 ps on a macro data pin.
 
 In the ``lrc_regs`` runs on earlier sources, setup failed on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``,
@@ -926,7 +983,8 @@ worst input path into a register runs from ``ecc`` to a CORRECTED count
 (557.4 ps), and the decode paths from the request register have 1,113.7 ps
 to spare.
 
-Not run: the two-level runs of the large units other than ``lrc_dl_rx``.
+Not run: the two-level runs of the large units other than ``lrc_dl_rx``,
+and the unit level of ``lrc_dl_tx``.
 
 Gate-level check
 ----------------

@@ -2044,19 +2044,22 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        design assertions of the tag tracker on both seeds before the test
        saw it.
    * - KI-112
-     - Three layout blocks of ``lrc_dl_tx`` have more port bits than a core
-       at 40 % utilization is likely to hold as pins: ``lrc_dl_tx_window``
-       (4,759), ``lrc_dl_tx_lines`` (5,283) and ``lrc_dl_tx_replay``
-       (6,656). The window block is combinational from its inputs to its
-       outputs, and ``slot_appended`` of the lines block follows the chunk
-       inputs through a compare, so the default half cycle on each port
-       leaves these paths no time in the block's own run.
+     - ``lrc_dl_tx`` is not laid out clean. Its block ``lrc_dl_tx_buffer``
+       fails setup at WC in its own run on the path from the ``slot_data``
+       input through the write-back line select and the SECDED encoder to
+       the write data pins of the ring RAM macros, by 155.2 ps on 391
+       endpoints after the clock tree. ``lrc_dl_tx_lines`` and the unit
+       level have not been laid out.
      - not built
-     - The estimate takes the cell area of each block at 40 % and the pin
-       density under Floorplan in the layout notes. Such blocks need a die
-       sized for their pins and port budgets of their own in the SDC. The
-       other blocks were not checked for port-to-port paths, and
-       ``lrc_dl_tx`` has not been laid out.
+     - The input delay of that path holds half a cycle plus the block's
+       clock skew, and the line registers on the other side of the port
+       drive it directly. Every port of the ``lrc_dl_tx`` blocks starts or
+       ends at a register inside the block, and OpenSTA on their
+       synthesized netlists finds no path from an input to an output
+       (layout notes, Split of ``lrc_dl_tx``). A register between the line
+       select and the encoder would delay every ring write by a cycle, and
+       the write-back, fill and restore order of the buffer would have to
+       allow for that. It has not been done.
    * - KI-114
      - The lost flag of a read slot in ``lrc_tag_order_expiry`` keeps a read
        reported and answered SLVERR when its last tag completes after its
