@@ -10,10 +10,12 @@ NAK, InitFC and UpdateFC DLLPs for the receive side.
 
 Source files are listed in ``rtl/dl_tx/dl_tx.f``:
 
-- ``lrc_dl_tx.sv``: top, wiring and ECC injection pulses.
+- ``lrc_dl_tx.sv``: top, wiring, ECC injection pulses and the three bit slices of the stream buffer lines.
 - ``lrc_dl_tx_frame.sv``: input register, header encoding, framing DW, packet-form chunks.
-- ``lrc_dl_tx_buffer.sv``: stream buffer of eight ring lines, replay ring RAM, line write-back, replay fill and its parked line.
-- ``lrc_dl_tx_pack.sv``: descriptor queue, beat layout, LCRC lanes, LCRC insertion, output queue.
+- ``lrc_dl_tx_lines.sv``: one 11-bit slice of every stream buffer word (DW and bad flag), chunk alignment, the packer window and a copy of the low read position bits.
+- ``lrc_dl_tx_buffer.sv``: stream buffer pointers and dirty lines, replay ring RAM, line write-back, replay fill and its parked line.
+- ``lrc_dl_tx_pack.sv``: descriptor queue, beat layout, LCRC lanes.
+- ``lrc_dl_tx_insert.sv``: LCRC insertion and output queue.
 - ``lrc_dl_tx_dllp.sv``: DLLP selection and CRC.
 - ``lrc_dl_tx_replay.sv``: sequence numbers, ACK/NAK handling, replay index, replay timer, REPLAY_NUM, replay walker.
 
@@ -470,13 +472,13 @@ Known limitations
   is being disabled or is down.
 - The replay timer starts when the ending beat is issued by the packer, up to
   the output queue depth of cycles before it leaves ``link_tx``.
-- The unit maps to 160,848 cells and 35,037.2 um2, with +387.2 ps of
+- The unit maps to 137,952 cells and 32,876.3 um2, with +286.2 ps of
   register-to-register slack at the slow corner. This was measured with the
   synthesis step and timing script of ``make synth`` run for this unit alone
   (``LRC_SYNTH_ONLY=lrc_dl_tx``). The deepest register path is the packer
-  stage, from the descriptor read pointer to the buffer read position (26
-  levels). Every path meets the clock, the worst by 43.0 ps (``replay_empty``,
-  21 levels). ``tlp_ready`` runs 16 levels from the ring write position
-  through the ring room check and the frame stage take, and meets its 700 ps
-  output budget by 285.6 ps. lrc_tx_tl needs only 196 ps behind that port, so
+  stage, from the descriptor read pointer to the buffer read position (30
+  levels). Every path meets the clock, the worst by 190.9 ps (``replay_empty``,
+  15 levels). ``tlp_ready`` runs 17 levels from the header register of the
+  frame stage through the ring room check and the take, and meets its 700 ps
+  output budget by 316.5 ps. lrc_tx_tl needs only 196 ps behind that port, so
   the SDC gives this side the larger share of the net.
