@@ -280,7 +280,7 @@ take) are listed:
      - ``lrc_rx_ecrc`` (three instances), ``lrc_rx_header``,
        ``lrc_rx_posted_ring``, ``lrc_rx_cpl_ring``, ``lrc_rx_store``
    * - ``lrc_tag_tracker``
-     - ``lrc_tag_write``, ``lrc_tag_table_query``, ``lrc_tag_table_release``
+     - ``lrc_tag_table``, ``lrc_tag_read``, ``lrc_tag_write``
    * - ``lrc_axi_out``
      - ``lrc_axi_out_write_data``, ``lrc_axi_out_ar_match``,
        ``lrc_axi_out_aw_match``, ``lrc_axi_out_park``
@@ -804,43 +804,38 @@ placement, with its logic levels.
      - -447.3, 10, ``cpl_release`` to ``next_load``
      - +409.3 in, +259.9 out
 
-The write engine was timed with its answer ends already registered inside it
-(see below), and the other parts as in the present sources, before the
-changes to the query and release stages and to the drain of the write engine.
+The write engine was timed with the registers of its BREADY answer ends
+moved inside it, and the other parts as in the present sources.
 
-The earlier block list failed in every respect. ``lrc_tag_table`` and
-``lrc_tag_read`` have about four and seven times the cells that one run can
-take (0.33 GB per 1,000 cells, so 46 GB and 79 GB), and both have port paths
-without a register that miss their half cycles by about 880 ps, so neither
-could meet timing as a block even if it routed. Only ``lrc_tag_write`` was a
-fit, and it had paths from ``b_ready`` and from the read side's report to its
-outputs.
+The block list (``lrc_tag_table``, ``lrc_tag_read``, ``lrc_tag_write``) does
+not fit the flow. ``lrc_tag_table`` and ``lrc_tag_read`` have about four and
+seven times the cells that one run can take (0.33 GB per 1,000 cells, so
+46 GB and 79 GB), and ``make pnr`` refuses them after their synthesis. Both
+also have port paths without a register that miss their half cycles by about
+880 ps, so neither could meet timing as a block even if it routed.
 
-The blocks are now the parts that can be made free of port-to-port paths at
-the boundaries they already have:
+Most other parts cannot be blocks as they stand either. They have
+input-to-output paths because the tracker decides a release, a take or a
+pick in one cycle across several modules, and ``lrc_tag_order`` and the read
+slots' ``lrc_id_order`` are each above the limit on their own logic. A split
+that reaches about 35,000 cells per run needs the tag flags and their readers
+(decide, finish, free, records and the own logic of the table, about 60,000
+cells) and the read slot logic cut at registered stage boundaries. That is a
+change of the tracker's pipeline and has not been made.
+``lrc_tag_order_reads`` meets the rules but has two instances with different
+parameters, so it cannot be a block.
 
-- ``lrc_tag_write``. The registers of the ends that follow BREADY moved from
-  the tracker into the engine, and the engine offers its deadline report and
-  stall trigger from registers, which the tracker masks with the read side's
-  report. It keeps its own copy of the drain register, because ``drain``
-  reached the oldest-first pick with 73.1 ps to spare.
-- ``lrc_tag_table_query``. The flag read for the write engine
-  (``b_complete``) is made in the table.
-- ``lrc_tag_table_release``. It gives the retry count, and the table compares
-  it with ``crs_retry_count``.
-
-Every port keeps its cycle, and the unit's ports are unchanged. The unit
-level keeps about 324,000 cells, which no run on this machine can take, so
-``lrc_tag_tracker`` cannot be laid out yet. The other parts cannot be blocks
-as they stand. Most have input-to-output paths because the tracker decides a
-release, a take or a pick in one cycle across several modules, and
-``lrc_tag_order`` and the read slots' ``lrc_id_order`` are each above the
-limit on their own logic. A split that reaches about 35,000 cells per run
-needs the tag flags and their readers (decide, finish, free, records and the
-own logic of the table, about 60,000 cells) and the read slot logic cut at
-registered stage boundaries. That is a change of the tracker's pipeline and
-has not been made. ``lrc_tag_order_reads`` meets the rules but has two
-instances with different parameters, so it cannot be a block.
+A smaller split was tried: ``lrc_tag_write`` with the registers of its
+BREADY answer ends and its own drain register inside it, and two blocks
+taken out of the table, ``lrc_tag_table_query`` (with the ``b_complete``
+flag read) and ``lrc_tag_table_release`` (with the retry count compare moved
+to the table). Its unit tests, proofs and top-level tests passed, but
+``LRC_SYNTH_ONLY=lrc_tag_tracker make synth`` of it missed 1.876 ns by
+60.4 ps, on 384 endpoints from ``read_ticket`` into the read slots
+(``u_read.u_order/previous``, 20 levels), and its worst register path fell
+from 35.0 to 12.2 ps. The unit level would still have held about 324,000
+cells. The sources were therefore left as they were, and the tracker has not
+been laid out.
 
 Congestion of ``lrc_tag_table``
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -860,9 +855,9 @@ over the whole core, which is the pattern that stopped
 ``lrc_tx_posted_data`` in global routing (66,819 overflows, M2 and M3 about
 54 % used).
 
-The split takes the two largest groups of flop tables out of the table into
-blocks of their own (``lrc_tag_table_query`` and ``lrc_tag_table_release``),
-where each is about a quarter of the table's size. The tables could also go
+The two largest groups of flop tables could be blocks of their own
+(``lrc_tag_table_query`` and ``lrc_tag_table_release``), each about a quarter
+of the table's size. The tables could also go
 into register-file macros, as the request fields and the records already do,
 but ``lrc_regfile`` picks flops for every table of 4,096 bits or fewer, and
 it is shared with units outside the tracker. A macro also gives its data

@@ -57,7 +57,7 @@ LRC_UNIT_BLOCKS_lrc_axi_in      = lrc_axi_in_write lrc_axi_in_data lrc_axi_in_re
 LRC_UNIT_BLOCKS_lrc_dl_tx       = lrc_dl_tx_lines lrc_dl_tx_buffer lrc_dl_tx_insert lrc_crc32_lane
 LRC_UNIT_BLOCKS_lrc_tx_tl       = lrc_tx_out_fifo lrc_tx_posted_data
 LRC_UNIT_BLOCKS_lrc_rx_tl       = lrc_rx_ecrc lrc_rx_header lrc_rx_posted_ring lrc_rx_cpl_ring lrc_rx_store
-LRC_UNIT_BLOCKS_lrc_tag_tracker = lrc_tag_write lrc_tag_table_query lrc_tag_table_release
+LRC_UNIT_BLOCKS_lrc_tag_tracker = lrc_tag_table lrc_tag_read lrc_tag_write
 LRC_UNIT_BLOCKS_lrc_axi_out     = lrc_axi_out_write_data lrc_axi_out_ar_match lrc_axi_out_aw_match \
                                   lrc_axi_out_park
 LRC_UNIT_BLOCKS_lrc_dl_rx       = lrc_dl_rx_frame lrc_crc32_lane

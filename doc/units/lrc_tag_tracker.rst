@@ -870,10 +870,7 @@ waits for a shared port.
 
 The ends that follow the AXI ready inputs (data consumed on R, the B of a
 parked write and the timeout of its tag) also reach the table through
-registers, so RREADY and BREADY never reach the per-tag finish logic. The
-write engine holds the registers of its own ends, and it offers its deadline
-report and stall trigger from registers, which the tracker masks with the
-read side's report of the same cycle. In the
+registers, so RREADY and BREADY never reach the per-tag finish logic. In the
 table every finish slot is decided without the release of the same cycle. A
 release that completes a timed-out tag then only turns that tag's quarantine
 or expiry into a free, and it selects between two quarantine counts worked
@@ -1148,22 +1145,6 @@ Decisions and limits
   second copy for the direct load costs about 20,000 cells.
 - Every slot compares its own deadline each cycle (64 read and 32 write
   subtractions of 32 bits).
-
-Layout
-------
-
-The tracker is laid out in two levels, and ``lrc_tag_write``,
-``lrc_tag_table_query`` and ``lrc_tag_table_release`` are its blocks. None of
-them has a path from an input port to an output port, so each can be laid
-out under the default half cycle on every port. The rest of the tracker has
-about 324,000 cells, far more than one layout run can take, and the layout
-notes give the sizes and port paths of every part (Split of
-``lrc_tag_tracker``).
-
-To keep the blocks free of port-to-port paths, the CRS retry limit is
-compared in the table (``lrc_tag_table_release`` gives the retry count), the
-flag read for the write engine (``b_complete``) is made in the table, and the
-write engine keeps its own copy of the drain register.
 
 Verification
 ------------

@@ -343,7 +343,6 @@ module lrc_tag_table
   tag_t                     retry_tag;
   np_index_t                retry_index;
   logic                     retry_still_left;
-  logic [              7:0] retry_count;
   logic                     cancel_ok;
   tag_t                     cancel_tag;
   tag_t                     sent_tag;
@@ -359,6 +358,7 @@ module lrc_tag_table
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (flush),
+      .settings        (settings),
       .take            (take),
       .take_tag        (take_tag),
       .take_fields     (take_fields),
@@ -387,7 +387,7 @@ module lrc_tag_table
       .returned_dw     (release_returned_dw),
       .retry_update    (retry_update),
       .retry_tag       (retry_tag),
-      .retry_count     (retry_count),
+      .retry_left      (retry_still_left),
       .r_query_tag     (r_query_tag),
       .r_query_released(released[r_query_tag]),
       .r_status        (r_status),
@@ -668,9 +668,6 @@ module lrc_tag_table
     end
   end
 
-  // A CRS re-issues its request while the retries stay below the setting
-  assign retry_still_left = retry_count < settings.crs_retry_count;
-
   // ===========================================================================
   // STATE UPDATE
   // ===========================================================================
@@ -874,11 +871,10 @@ module lrc_tag_table
       .r_base0    (r_base0),
       .r_base1    (r_base1),
       .r_first_dw (r_first_dw),
-      .r_length   (r_length)
+      .r_length   (r_length),
+      .b_query_tag(b_query_tag),
+      .b_complete (b_complete)
   );
-
-  // The write engine reads the flag in its own cycle
-  assign b_complete = complete[b_query_tag];
 
   // ===========================================================================
   // ASSERTIONS

@@ -29,7 +29,10 @@ module lrc_tag_table_query
     output logic        [      POS_BITS-1:0] r_base0,
     output logic        [      POS_BITS-1:0] r_base1,
     output logic        [               4:0] r_first_dw,
-    output logic        [               5:0] r_length
+    output logic        [               5:0] r_length,
+    // write engine
+    input  logic        [TAG_INDEX_BITS-1:0] b_query_tag,
+    output logic                             b_complete
 );
 
   localparam int unsigned NUM_TAGS = CFG.num_tags;
@@ -136,5 +139,6 @@ module lrc_tag_table_query
   assign r_is_config = r_fields.is_config;
   assign r_first_dw  = r_fields.lower[6:2];
   assign r_length    = r_fields.length;
+  assign b_complete  = complete[b_query_tag];
 
 endmodule

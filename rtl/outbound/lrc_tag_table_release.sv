@@ -9,6 +9,10 @@ module lrc_tag_table_release
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              flush,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the retry count is read.
+    input  settings_t                         settings,
+    // verilator lint_on UNUSEDSIGNAL
     // fields written at the take
     input  logic                              take,
     input  logic         [TAG_INDEX_BITS-1:0] take_tag,
@@ -46,7 +50,7 @@ module lrc_tag_table_release
     // CRS retries
     output logic                              retry_update,
     output logic         [TAG_INDEX_BITS-1:0] retry_tag,
-    output logic         [               7:0] retry_count,      // after this CRS
+    output logic                              retry_left,
     // status for the read engine
     input  logic         [TAG_INDEX_BITS-1:0] r_query_tag,
     input  logic                              r_query_released,
@@ -271,7 +275,7 @@ module lrc_tag_table_release
   assign retry_update = staged.accept && staged.crs_retry;
   assign retry_tag    = staged.tag;
   assign retries_new  = (staged.retried ? retries_read : 8'd0) + 8'd1;
-  assign retry_count  = retries_new;
+  assign retry_left   = retries_new < settings.crs_retry_count;
 
   // ===========================================================================
   // READ ENGINE STATUS

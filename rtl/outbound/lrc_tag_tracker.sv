@@ -198,6 +198,10 @@ module lrc_tag_tracker
   logic        [TAG_INDEX_BITS-1:0] b_consume_tag;
   logic                             b_timeout_valid;
   logic        [TAG_INDEX_BITS-1:0] b_timeout_tag;
+  logic                             b_consume_now;
+  logic        [TAG_INDEX_BITS-1:0] b_consume_tag_now;
+  logic                             b_timeout_now;
+  logic        [TAG_INDEX_BITS-1:0] b_timeout_tag_now;
   logic                             b_timeout_event;
   logic                             table_rd_tag_valid;
   logic                             table_np_tag_valid;
@@ -358,15 +362,13 @@ module lrc_tag_tracker
   // verilator lint_on UNUSEDSIGNAL
   logic    [1:0] b_resp;
   logic          write_idle;
-  logic          write_report_due;
-  logic          write_stall_due;
 
   lrc_tag_write #(
       .CFG(CFG)
   ) u_write (
       .clk           (clk),
       .rst_n         (rst_n),
-      .drain         (drain),  // registered inside like drain_q
+      .drain         (drain_q),
       .now           (now),
       .timeout_offset(timeout_offset),
       .ticket_valid  (write_ticket_valid),
@@ -386,13 +388,13 @@ module lrc_tag_tracker
       .complete_ok   (complete_ok),
       .query_tag     (b_query_tag),
       .tag_complete  (b_complete),
-      .consume_valid (b_consume_valid),
-      .consume_tag   (b_consume_tag),
-      .timeout_valid (b_timeout_valid),
-      .timeout_tag   (b_timeout_tag),
+      .consume_valid (b_consume_now),
+      .consume_tag   (b_consume_tag_now),
+      .timeout_valid (b_timeout_now),
+      .timeout_tag   (b_timeout_tag_now),
       .report_held   (r_timeout_event),
-      .report_due    (write_report_due),
-      .stall_due     (write_stall_due),
+      .timeout_event (b_timeout_event),
+      .stall_event   (write_stalled),
       .b_valid       (b_valid),
       .b_ready       (s_axi_req.b_ready),
       .b_id          (b_id),
@@ -400,22 +402,25 @@ module lrc_tag_tracker
       .idle          (write_idle)
   );
 
-  // One deadline report a cycle, the read side first
-  assign b_timeout_event = write_report_due && !r_timeout_event;
-  assign write_stalled   = write_stall_due && !r_timeout_event;
-
   // ANSWER ENDS
   // Data consumed on R and the ends of parked writes follow RREADY and BREADY
   // in the same cycle, so they reach the table a cycle later. Their tags are
-  // complete, or are timed out as after a planner timeout. The write engine
-  // registers its own.
+  // complete, or are timed out as after a planner timeout.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_consume_valid <= 1'b0;
       r_consume_tag   <= '0;
+      b_consume_valid <= 1'b0;
+      b_consume_tag   <= '0;
+      b_timeout_valid <= 1'b0;
+      b_timeout_tag   <= '0;
     end else begin
       r_consume_valid <= r_consume_now && !drain_q.link_reset;
       r_consume_tag   <= r_consume_tag_now;
+      b_consume_valid <= b_consume_now && !drain_q.link_reset;
+      b_consume_tag   <= b_consume_tag_now;
+      b_timeout_valid <= b_timeout_now && !drain_q.link_reset;
+      b_timeout_tag   <= b_timeout_tag_now;
     end
   end
 

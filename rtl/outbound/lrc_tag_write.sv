@@ -11,7 +11,7 @@ module lrc_tag_write
     input logic clk,
     input logic rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Drain and link reset are read.
+    // Only drain is read.
     input drain_t drain,
     // verilator lint_on UNUSEDSIGNAL
     input logic [31:0] now,
@@ -35,13 +35,13 @@ module lrc_tag_write
     input logic complete_ok,  // SC without EP
     output logic [TAG_INDEX_BITS-1:0] query_tag,
     input logic tag_complete,
-    output logic consume_valid,  // registered, a cycle after the answer
+    output logic consume_valid,
     output logic [TAG_INDEX_BITS-1:0] consume_tag,
-    output logic timeout_valid,  // registered like consume_valid
+    output logic timeout_valid,
     output logic [TAG_INDEX_BITS-1:0] timeout_tag,
     input logic report_held,  // the read side reports this cycle
-    output logic report_due,  // a report leaves unless report_held
-    output logic stall_due,  // the same report, for a write whose data never left
+    output logic timeout_event,
+    output logic stall_event,  // a deadline passed before the data left
     // AXI B
     output logic b_valid,
     input logic b_ready,
@@ -267,24 +267,6 @@ module lrc_tag_write
   end
 
   // ===========================================================================
-  // DRAIN
-  // ===========================================================================
-  // The engine keeps its own copy of the tracker's drain register, so that
-  // the drain input reaches a flop alone and not the pick behind it.
-  logic drain_q;
-  logic link_reset_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_q      <= 1'b0;
-      link_reset_q <= 1'b0;
-    end else begin
-      drain_q      <= drain.drain;
-      link_reset_q <= drain.link_reset;
-    end
-  end
-
-  // ===========================================================================
   // READY
   // ===========================================================================
   logic [SLOTS-1:0] tag_done;
@@ -299,7 +281,7 @@ module lrc_tag_write
       tag_done[s] = np_done[np_index(tag[s])];
       ready[s] = done_seen[s] &&
                  (!parked[s] || (has_tag[s] && (discard[s] || tag_done[s] || expired[s] ||
-                                               drain_q)));
+                                               drain.drain)));
       answerable[s] = live[s] && ready[s] && (!expired[s] || reported[s]);
       eligible[s] = answerable[s] && head[s];
     end
@@ -353,47 +335,31 @@ module lrc_tag_write
   // ANSWER
   // ===========================================================================
   logic [1:0] answer_resp;
-  logic       consume_now;
-  logic       timeout_now;
 
-  assign query_tag = tag[answer_slot];
+  assign query_tag   = tag[answer_slot];
+  assign consume_tag = tag[answer_slot];
+  assign timeout_tag = tag[answer_slot];
 
   // A B loaded in a drain is SLVERR whatever its done event said, because the
   // drain discards posted writes still queued behind it. Only a B already on
   // the channel keeps its response.
   always_comb begin
-    answer_resp = resp[answer_slot];
-    consume_now = 1'b0;
-    timeout_now = 1'b0;
+    answer_resp   = resp[answer_slot];
+    consume_valid = 1'b0;
+    timeout_valid = 1'b0;
     if (parked[answer_slot]) begin
       if (discard[answer_slot]) begin
         answer_resp = AXI_RESP_SLVERR;
       end else if (tag_done[answer_slot]) begin
-        consume_now = answer;
-        answer_resp = np_ok[np_index(tag[answer_slot])] ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+        consume_valid = answer;
+        answer_resp   = np_ok[np_index(tag[answer_slot])] ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
       end else begin
-        timeout_now = answer;
-        answer_resp = AXI_RESP_SLVERR;
+        timeout_valid = answer;
+        answer_resp   = AXI_RESP_SLVERR;
       end
     end
-    if (drain_q) begin
+    if (drain.drain) begin
       answer_resp = AXI_RESP_SLVERR;
-    end
-  end
-
-  // The end of a parked write follows BREADY, so it reaches the table a
-  // cycle later, and no path runs from b_ready to an output.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      consume_valid <= 1'b0;
-      consume_tag   <= '0;
-      timeout_valid <= 1'b0;
-      timeout_tag   <= '0;
-    end else begin
-      consume_valid <= consume_now && !link_reset_q;
-      consume_tag   <= tag[answer_slot];
-      timeout_valid <= timeout_now && !link_reset_q;
-      timeout_tag   <= tag[answer_slot];
     end
   end
 
@@ -417,19 +383,23 @@ module lrc_tag_write
   // One expired write is reported per cycle, lowest slot first. Candidates
   // are registered, and the slot reported now is masked out of the next set.
   logic [SLOTS-1:0] report_candidates;
-  logic [SLOTS-1:0] report_first;
   logic [SLOTS-1:0] report_mask;
 
-  assign report_first = report_candidates & (~report_candidates + SLOTS'(1));
-  assign report_mask  = report_held ? '0 : report_first;
+  always_comb begin
+    report_mask = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (report_candidates[s]) begin
+        report_mask    = '0;
+        report_mask[s] = !report_held;
+      end
+    end
+  end
 
-  // The read side's report is applied outside, so that the outputs come
-  // from registers alone.
-  assign report_due = report_candidates != '0;
+  assign timeout_event = report_mask != '0;
 
   // A write without its done event at the deadline still holds W data that
   // cannot leave, so only containment can answer it.
-  assign stall_due = (report_first & ~done_seen) != '0;
+  assign stall_event   = (report_mask & ~done_seen) != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -514,13 +484,13 @@ module lrc_tag_write
       park_expire |-> park_valid && !np_head_valid && np_valid && np_discard);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      consume_now |-> tag_complete);
+      consume_valid |-> tag_complete);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pair |-> live[park_slot] && !has_tag[park_slot]);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      report_mask != '0 |-> report_due && !report_held);
+      timeout_event |-> !report_held);
 `endif
 
 endmodule
