@@ -14,8 +14,8 @@ module lrc_tx_posted_data
     input  logic                         write_valid,
     output logic                         write_ready,
     input  beat_t                        write_data,
-    // reads in FIFO order, data RAM_READ_LATENCY cycles later
-    input  logic                         read,
+    // reads in FIFO order, asked for a cycle ahead, data RAM_READ_LATENCY cycles after the read
+    input  logic                         read_next,
     output logic        [COUNT_BITS-1:0] lines_ready,         // written and not yet read
     output logic                         read_valid,
     output beat_t                        read_data,
@@ -37,14 +37,16 @@ module lrc_tx_posted_data
   logic [POINTER_BITS-1:0] write_pointer;
   logic [POINTER_BITS-1:0] read_pointer;
   logic [  COUNT_BITS-1:0] stored;  // written and not yet read
+  logic                    read;  // read_next of the cycle before
   logic                    write_now;
   logic [             1:0] read_bank_pipe;  // bank of each read in flight
   logic                    advance;
 
-  // The reader owns the bank it reads in this cycle, so the writer waits.
-  // Both requests come from flops, which keeps the ready free of input paths.
-  assign write_ready = flush || (!(read && read_pointer[0] == write_pointer[0]) &&
-                                 stored != COUNT_BITS'(LINES));
+  // The reader owns the bank it reads in this cycle, so the writer waits. The
+  // read is registered here from read_next, and flush is left to the caller,
+  // so that no input reaches write_ready in the same cycle.
+  assign write_ready = !(read && read_pointer[0] == write_pointer[0]) &&
+                       stored != COUNT_BITS'(LINES);
   assign write_now = write_valid && write_ready && !flush;
   assign empty = stored == '0;
   assign lines_ready = stored;
@@ -55,13 +57,16 @@ module lrc_tx_posted_data
       write_pointer  <= '0;
       read_pointer   <= '0;
       stored         <= '0;
+      read           <= 1'b0;
       read_bank_pipe <= '0;
     end else if (flush) begin
       write_pointer  <= '0;
       read_pointer   <= '0;
       stored         <= '0;
+      read           <= 1'b0;
       read_bank_pipe <= '0;
     end else begin
+      read <= read_next;
       if (write_now) begin
         write_pointer <= write_pointer + 1'b1;
       end

@@ -172,7 +172,7 @@ module lrc_tx_tl
   );
 
   // posted payload
-  logic                        posted_read;
+  logic                        posted_read_next;
   logic  [LINE_COUNT_BITS-1:0] posted_lines_ready;
   logic                        posted_valid;
   beat_t                       posted_data;
@@ -192,7 +192,7 @@ module lrc_tx_tl
       .write_valid       (p_data_write),
       .write_ready       (p_data_ready),
       .write_data        (p_tlp.data),
-      .read              (posted_read),
+      .read_next         (posted_read_next),
       .lines_ready       (posted_lines_ready),
       .read_valid        (posted_valid),
       .read_data         (posted_data),
@@ -562,7 +562,7 @@ module lrc_tx_tl
       .launch_valid        (|grant),
       .launch_ready        (launch_ready),
       .launch              (launch),
-      .posted_read         (posted_read),
+      .posted_read_next    (posted_read_next),
       .posted_lines_ready  (posted_lines_ready),
       .posted_valid        (posted_valid),
       .posted_data         (posted_data),

@@ -13,7 +13,7 @@ module lrc_tx_tl_issue
     output logic                                launch_ready,
     input  tx_launch_t                          launch,
     // posted data FIFO
-    output logic                                posted_read,
+    output logic                                posted_read_next,  // a posted read in the next cycle
     input  logic        [POSTED_COUNT_BITS-1:0] posted_lines_ready,
     input  logic                                posted_valid,
     input  beat_t                               posted_data,
@@ -103,6 +103,7 @@ module lrc_tx_tl_issue
   logic        [OUT_COUNT_BITS-1:0] out_count;
   logic        [OUT_COUNT_BITS-1:0] in_flight;
   logic                             room;
+  logic                             posted_read;
   logic                             posted_available;
   logic                             can_issue;
   logic                             pipe_empty;
@@ -190,6 +191,9 @@ module lrc_tx_tl_issue
     end
   end
 
+  // The FIFO registers the read itself, which keeps its write ready free of
+  // paths from this stage.
+  assign posted_read_next = can_issue && !bypass && next.read && current.source == SOURCE_POSTED;
   assign posted_read = stage[0].valid && stage[0].read && stage[0].tlp.source == SOURCE_POSTED;
   assign read_buffer_read.valid = stage[0].valid && stage[0].read &&
                                   stage[0].tlp.source == SOURCE_READ_BUFFER;
@@ -368,6 +372,8 @@ module lrc_tx_tl_issue
                    read_buffer_data.valid);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(bypass && stage[STAGES-1].valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $past(rst_n) |-> posted_read == $past(posted_read_next));
 `endif
 
 endmodule
