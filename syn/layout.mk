@@ -13,6 +13,10 @@ export CORE_AREA          = 1.08 1.08 98.28 98.28
 else ifneq ($(filter lrc_cfg,$(LRC_UNIT)),)
 export DIE_AREA           = 0 0 70.2 70.2
 export CORE_AREA          = 1.08 1.08 69.12 69.12
+else ifneq ($(filter lrc_tx_posted_data,$(LRC_UNIT)),)
+# See POSTED DATA BLOCK below
+export DIE_AREA           = 0 0 172.8 151.2
+export CORE_AREA          = 1.08 1.08 171.72 150.12
 else ifneq ($(LRC_DIE_SIDE),)
 # Sized by scripts/pnr.sh from the port bits of the flow's synthesis, where
 # they need more die edge than a core at 40 % utilization gives
@@ -68,6 +72,22 @@ lrc_all_blocks = $(foreach name,$(filter LRC_UNIT_BLOCKS_%,$(.VARIABLES)),$($(na
 ifneq ($(filter $(LRC_UNIT),$(lrc_all_blocks)),)
 export PDN_TCL            = $(LRC_ROOT)/syn/layout_pdn_block.tcl
 export MAX_ROUTING_LAYER  = M5
+endif
+
+# POSTED DATA BLOCK
+# lrc_tx_posted_data holds ten SRAM macros, two banks of two 256-bit and
+# three 25-bit macros. Each macro has every signal pin on one side, one per
+# M4 track, and blocks M1 to M4, while the block routes only up to M5. The
+# banks are stacked against the left and right sides of the core with their
+# pins facing the logic between them (syn/layout_posted_macros.tcl), no row
+# comes within 8 um of a macro, so that its pins have room to fan out, and the
+# ports are kept off the two sides that the macros cover. The die is wider
+# than tall to leave a channel of about 90 um between the banks, with the
+# macros and cells at about 40 % of the core.
+ifneq ($(filter lrc_tx_posted_data,$(LRC_UNIT)),)
+export MACRO_PLACEMENT_TCL = $(LRC_ROOT)/syn/layout_posted_macros.tcl
+export MACRO_ROWS_HALO_X  = 8
+export PLACE_PINS_ARGS    = -exclude left:* -exclude right:*
 endif
 
 ifneq ($(LRC_BLOCKS),)
