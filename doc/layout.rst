@@ -160,13 +160,20 @@ utilization of 40 %.
      - 67.1 × 67.1
      - 40 %
      - about 2,730
+   * - ``lrc_tx_posted_data`` (block)
+     - 1,565
+     - 172.8 × 151.2
+     - fixed
+     - 3,568, top and bottom only
 
 - Placement density is 0.50 for every unit. The pin-sized dies leave the
   small units at 10 to 15 % utilization, so their cells sit in the middle of
   the core and the wires to the pins are long.
 - SRAM and register-file macros, and the blocks of a two-level unit, are
   placed by the flow's macro placer with a halo of 2 µm on each side
-  (``MACRO_PLACE_HALO``). None of the small units has a macro.
+  (``MACRO_PLACE_HALO``). None of the small units has a macro. The SRAM
+  macros of ``lrc_tx_posted_data`` are placed by a script of their own, see
+  Floorplan of ``lrc_tx_posted_data``.
 
 Large units
 -----------
@@ -352,6 +359,37 @@ exactly that FIFO instance.
      - unit
 
 The unit level thus has about 31,000 cells of its own beside the two blocks.
+
+Floorplan of ``lrc_tx_posted_data``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The posted payload FIFO has two RAM banks by line, each an ``lrc_ram`` of
+32 lines of 576 bits in two ``fakeram7_64x256`` and three
+``fakeram7_64x25`` macros. Every one of these macros has all its signal
+pins on one side, on every M4 track of that stretch (512 pins within
+24 µm on the wide macro), and blocks M1 to M4 over its whole area. A block
+routes only up to M5, so no horizontal wire can cross a macro.
+
+With the flow's macro placer, a halo of 2 µm and a core at 40 %
+utilization, global routing failed with 66,819 overflows. We now place the
+macros with ``syn/layout_posted_macros.tcl``:
+
+- Bank 0 is stacked against the left side of the core and mirrored, bank 1
+  against the right side, so the pins of both face the channel of about
+  90 µm between them, where the logic is placed.
+- In each stack the two wide macros sit at the top and the bottom and the
+  three narrow ones between them, 2.16 µm apart. Each macro is placed on a
+  multiple of 2.16 µm in y, which puts its pins on the M4 tracks and its
+  edges on the row grid.
+- No row comes within 8 µm of a macro (``MACRO_ROWS_HALO_X``), which leaves
+  the pins room to fan out.
+- The ports are placed on the top and bottom edges only
+  (``PLACE_PINS_ARGS``), because a pin on a side covered by a bank could
+  not be reached.
+
+The die is fixed at 172.8 × 151.2 µm in ``syn/layout.mk``. The flow's
+synthesis gives 9,685 µm² with the macros, 39 % of the core. The script
+stops the floorplan unless it finds exactly the two banks of five macros.
 
 Split of ``lrc_dl_tx``
 ~~~~~~~~~~~~~~~~~~~~~~

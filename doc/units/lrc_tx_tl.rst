@@ -100,8 +100,12 @@ A posted TLP enters its queue with its last beat, after its payload lines
 have been written to the payload FIFO, so a TLP can never start before its
 data is stored. The payload FIFO holds ``CFG.tx_p_data_bytes`` (4 KB), one 64-byte line
 per input beat, in two single-port banks by line. The writer waits for the
-cycle in which the reader uses its bank. Both requests come from flops, so
-``p_ready`` has no path from any input.
+cycle in which the reader uses its bank. The issue stage tells the FIFO a
+cycle ahead that it will read (``posted_read_next``), and the FIFO keeps that
+in its own register, so its ``write_ready`` comes from registers alone and
+``p_ready`` has no path from any input. The FIFO is laid out as a block of
+its own, where a path from its read input to ``write_ready`` would get no
+time under the port budgets.
 
 The last four lines written to the payload FIFO are also kept in flops, enough
 for a whole 256-byte payload. The reader can take the line at the head from
