@@ -162,9 +162,9 @@ utilization of 40 %.
      - about 2,730
    * - ``lrc_tx_posted_data`` (block)
      - 1,565
-     - 172.8 × 151.2
+     - 194.4 × 172.8
      - fixed
-     - 3,568, top and bottom only
+     - about 2,000, top and bottom only
 
 - Placement density is 0.50 for every unit. The pin-sized dies leave the
   small units at 10 to 15 % utilization, so their cells sit in the middle of
@@ -376,20 +376,31 @@ macros with ``syn/layout_posted_macros.tcl``:
 
 - Bank 0 is stacked against the left side of the core and mirrored, bank 1
   against the right side, so the pins of both face the channel of about
-  90 µm between them, where the logic is placed.
+  110 µm between them, where the logic is placed.
 - In each stack the two wide macros sit at the top and the bottom and the
   three narrow ones between them, 2.16 µm apart. Each macro is placed on a
   multiple of 2.16 µm in y, which puts its pins on the M4 tracks and its
   edges on the row grid.
 - No row comes within 8 µm of a macro (``MACRO_ROWS_HALO_X``), which leaves
   the pins room to fan out.
-- The ports are placed on the top and bottom edges only
-  (``PLACE_PINS_ARGS``), because a pin on a side covered by a bank could
-  not be reached.
+- The ports are placed on the top and bottom edges only, because a pin on
+  a side covered by a bank could not be reached, and four tracks apart
+  instead of two (``PLACE_PINS_ARGS``).
 
-The die is fixed at 172.8 × 151.2 µm in ``syn/layout.mk``. The flow's
-synthesis gives 9,685 µm² with the macros, 39 % of the core. The script
-stops the floorplan unless it finds exactly the two banks of five macros.
+The die is fixed at 194.4 × 172.8 µm in ``syn/layout.mk``, which leaves
+about 25 µm above and below each bank. The flow's synthesis gives
+9,685 µm² with the macros, 30 % of the core. The script stops the
+floorplan unless it finds exactly the two banks of five macros.
+
+The first run with this placement had a die of 172.8 × 151.2 µm (39 %) and
+ports two tracks apart. Global routing then had no overflow, with M2 at
+32.8 %, M3 at 25.1 %, M4 at 22.6 % and M5 at 5.5 % of their capacity, and
+the clock tree step found no setup violation. Hold repair after global
+routing added 250 buffers, and the incremental route that follows stopped
+after 1 h 54 min with GRT-0232. All of its 309 congested cells lay within
+20 µm of the bottom edge between x = 20 and 60 µm, where the pin placer had
+put 208 ``write_data`` pins into 20 µm of edge, so the die and the pin
+spacing were changed as above. No layout with these settings has finished.
 
 Split of ``lrc_dl_tx``
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -551,8 +562,11 @@ blocks did not change, so no unit was laid out again. None of these units
 has a memory macro, so tying the port delays to flip-flops only picks the
 same reference pins as their runs did.
 
-The two block rows of ``lrc_tx_tl`` are of this version and were printed by
-``LRC_PNR_ONLY=lrc_tx_tl LRC_PNR_CORES=4 make pnr``. The unit level of
+The two block rows of ``lrc_tx_tl`` were printed by
+``LRC_PNR_ONLY=lrc_tx_tl LRC_PNR_CORES=4 make pnr`` before the posted read
+was registered in ``lrc_tx_posted_data``. The sources of ``lrc_tx_out_fifo``
+have not changed since. ``lrc_tx_posted_data`` has not been laid out to the
+end with the present sources and floorplan, and the unit level of
 ``lrc_tx_tl`` was not reached (KI-2).
 
 Rows without a recovery or removal figure come from runs on earlier
@@ -946,6 +960,13 @@ All runs below used the RTL of this version unless said otherwise.
   After the clock tree its worst setup path was -591.7 ps on
   ``write_ready``, which follows the ``read`` input through a few gates
   and gets no time under the half-cycle default on both ports.
+- ``lrc_tx_posted_data`` alone, with the read registered inside the FIFO
+  and the banks placed against the sides of a die of 172.8 × 151.2 µm
+  (flow targets of the block run, three cores): global routing had no
+  overflow and the clock tree step no setup violation (WC skew 124.2 ps,
+  2,034 hold buffers), but the incremental route after the hold repair of
+  global routing stopped with GRT-0232 near the ``write_data`` pins (see
+  Floorplan of ``lrc_tx_posted_data``).
 
 In the ``lrc_regs`` runs on earlier sources, setup failed on the APB write
 paths, from ``apb_req`` to the bridge registers (``msi_base``,

@@ -15,8 +15,8 @@ export DIE_AREA           = 0 0 70.2 70.2
 export CORE_AREA          = 1.08 1.08 69.12 69.12
 else ifneq ($(filter lrc_tx_posted_data,$(LRC_UNIT)),)
 # See POSTED DATA BLOCK below
-export DIE_AREA           = 0 0 172.8 151.2
-export CORE_AREA          = 1.08 1.08 171.72 150.12
+export DIE_AREA           = 0 0 194.4 172.8
+export CORE_AREA          = 1.08 1.08 193.32 171.72
 else ifneq ($(LRC_DIE_SIDE),)
 # Sized by scripts/pnr.sh from the port bits of the flow's synthesis, where
 # they need more die edge than a core at 40 % utilization gives
@@ -81,13 +81,16 @@ endif
 # banks are stacked against the left and right sides of the core with their
 # pins facing the logic between them (syn/layout_posted_macros.tcl), no row
 # comes within 8 um of a macro, so that its pins have room to fan out, and the
-# ports are kept off the two sides that the macros cover. The die is wider
-# than tall to leave a channel of about 90 um between the banks, with the
-# macros and cells at about 40 % of the core.
+# ports are kept off the two sides that the macros cover. The die leaves a
+# channel of about 110 um between the banks and about 25 um above and below
+# them, with the macros and cells at 30 % of the core.
+# Ports are placed four tracks apart instead of two. At two tracks the
+# placer packed 208 write_data pins into 20 um of the bottom edge, and the
+# hold buffers behind them left global routing congested there.
 ifneq ($(filter lrc_tx_posted_data,$(LRC_UNIT)),)
 export MACRO_PLACEMENT_TCL = $(LRC_ROOT)/syn/layout_posted_macros.tcl
 export MACRO_ROWS_HALO_X  = 8
-export PLACE_PINS_ARGS    = -exclude left:* -exclude right:*
+export PLACE_PINS_ARGS    = -exclude left:* -exclude right:* -min_distance 4 -min_distance_in_tracks
 endif
 
 ifneq ($(LRC_BLOCKS),)
