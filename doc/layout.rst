@@ -180,13 +180,20 @@ edge takes far more pins than its 3,632 port bits.
      - 67.1 × 67.1
      - 40 %
      - about 2,730
+   * - ``lrc_tx_posted_data`` (block)
+     - 1,565
+     - 194.4 × 172.8
+     - fixed
+     - about 2,000, top and bottom only
 
 - Placement density is 0.50 for every unit. The pin-sized dies leave the
   small units at 10 to 15 % utilization, so their cells sit in the middle of
   the core and the wires to the pins are long.
 - SRAM and register-file macros, and the blocks of a two-level unit, are
   placed by the flow's macro placer with a halo of 2 µm on each side
-  (``MACRO_PLACE_HALO``). None of the small units has a macro.
+  (``MACRO_PLACE_HALO``). None of the small units has a macro. The SRAM
+  macros of ``lrc_tx_posted_data`` are placed by a script of their own, see
+  Floorplan of ``lrc_tx_posted_data``.
 
 Large units
 -----------
@@ -404,6 +411,48 @@ exactly that FIFO instance.
      - unit
 
 The unit level thus has about 31,000 cells of its own beside the two blocks.
+
+Floorplan of ``lrc_tx_posted_data``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The posted payload FIFO has two RAM banks by line, each an ``lrc_ram`` of
+32 lines of 576 bits in two ``fakeram7_64x256`` and three
+``fakeram7_64x25`` macros. Every one of these macros has all its signal
+pins on one side, on every M4 track of that stretch (512 pins within
+24 µm on the wide macro), and blocks M1 to M4 over its whole area. A block
+routes only up to M5, so no horizontal wire can cross a macro.
+
+With the flow's macro placer, a halo of 2 µm and a core at 40 %
+utilization, global routing failed with 66,819 overflows. We now place the
+macros with ``syn/layout_posted_macros.tcl``:
+
+- Bank 0 is stacked against the left side of the core and mirrored, bank 1
+  against the right side, so the pins of both face the channel of about
+  110 µm between them, where the logic is placed.
+- In each stack the two wide macros sit at the top and the bottom and the
+  three narrow ones between them, 2.16 µm apart. Each macro is placed on a
+  multiple of 2.16 µm in y, which puts its pins on the M4 tracks and its
+  edges on the row grid.
+- No row comes within 8 µm of a macro (``MACRO_ROWS_HALO_X``), which leaves
+  the pins room to fan out.
+- The ports are placed on the top and bottom edges only, because a pin on
+  a side covered by a bank could not be reached, and four tracks apart
+  instead of two (``PLACE_PINS_ARGS``).
+
+The die is fixed at 194.4 × 172.8 µm in ``syn/layout.mk``, which leaves
+about 25 µm above and below each bank. The flow's synthesis gives
+9,685 µm² with the macros, 30 % of the core. The script stops the
+floorplan unless it finds exactly the two banks of five macros.
+
+The first run with this placement had a die of 172.8 × 151.2 µm (39 %) and
+ports two tracks apart. Global routing then had no overflow, with M2 at
+32.8 %, M3 at 25.1 %, M4 at 22.6 % and M5 at 5.5 % of their capacity, and
+the clock tree step found no setup violation. Hold repair after global
+routing added 250 buffers, and the incremental route that follows stopped
+after 1 h 54 min with GRT-0232. All of its 309 congested cells lay within
+20 µm of the bottom edge between x = 20 and 60 µm, where the pin placer had
+put 208 ``write_data`` pins into 20 µm of edge, so the die and the pin
+spacing were changed as above. No layout with these settings has finished.
 
 Split of ``lrc_dl_tx``
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1171,8 +1220,11 @@ with three cores, in the work folder and with the flow steps of
 ``LRC_PNR_ONLY=lrc_axi_out make pnr``. The other three blocks and the unit
 level of ``lrc_axi_out`` have not been run.
 
-The two block rows of ``lrc_tx_tl`` are of this version and were printed by
-``LRC_PNR_ONLY=lrc_tx_tl LRC_PNR_CORES=4 make pnr``. The unit level of
+The two block rows of ``lrc_tx_tl`` were printed by
+``LRC_PNR_ONLY=lrc_tx_tl LRC_PNR_CORES=4 make pnr`` before the posted read
+was registered in ``lrc_tx_posted_data``. The sources of ``lrc_tx_out_fifo``
+have not changed since. ``lrc_tx_posted_data`` has not been laid out to the
+end with the present sources and floorplan, and the unit level of
 ``lrc_tx_tl`` was not reached (KI-2).
 
 The block rows of ``lrc_dl_tx`` are of this version. Each block was laid
@@ -1672,6 +1724,13 @@ All runs below used the RTL of this version unless said otherwise.
   ``lrc_axi_in_read``): not laid out. Only the flow's synthesis step of each
   block and the hierarchical synthesis of the unit were run (Split of
   ``lrc_axi_in``).
+- ``lrc_tx_posted_data`` alone, with the read registered inside the FIFO
+  and the banks placed against the sides of a die of 172.8 × 151.2 µm
+  (flow targets of the block run, three cores): global routing had no
+  overflow and the clock tree step no setup violation (WC skew 124.2 ps,
+  2,034 hold buffers), but the incremental route after the hold repair of
+  global routing stopped with GRT-0232 near the ``write_data`` pins (see
+  Floorplan of ``lrc_tx_posted_data``).
 - ``lrc_dl_tx`` blocks, one at a time with three cores, laid out the way
   ``scripts/pnr.sh`` lays out a block. ``lrc_dl_tx_insert`` finished clean
   (53 minutes, 6.7 GB), with 142.6 ps of setup slack at WC on a port path
