@@ -1178,7 +1178,8 @@ and no recovery or removal path has no figure and fails. A block without a
 reset input reports ``reset_port none`` and passes without them. A name in
 ``LRC_PNR_ONLY`` that is not a unit stops ``make pnr``.
 
-A two-level unit is followed in the table by a row for each block, read from
+A two-level unit is followed in the table by a row for each block that
+``syn/layout.mk`` lists for it, whether or not the unit was run, read from
 ``build/pnr/<unit>/blocks/<block>``, with its own ``pnr.log``. Every block
 of a unit is laid out even when one before it failed, and the unit level
 runs only once all of them are routed. Otherwise the unit's row is

@@ -308,8 +308,9 @@ failed=0
 for design in "${units[@]}"; do
   clean=1
   row "$design" "$work/$design" "$design" || clean=0
-  # a two-level unit is followed by a row for each of its blocks
-  for block in $(field blocks "$(cat "$work/$design/result.txt" 2>/dev/null)"); do
+  # a two-level unit is followed by a row for each of its blocks, as the
+  # config lists them, whether or not the unit was run
+  for block in $(setting "$design" "$work/$design" "" LRC_UNIT_BLOCKS); do
     row "$block" "$work/$design/blocks/$block" "  $block" || clean=0
   done
   [ $clean = 1 ] || failed=$((failed + 1))
