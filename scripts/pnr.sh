@@ -252,7 +252,7 @@ negative() {
 # TABLE
 columns=(cells area utilization setup_wns setup_tns hold_ws internal_setup_ws internal_hold_ws
   recovery_ws removal_ws unrouted_nets drc minutes peak_gb)
-format='%-20s %7s %9s %6s %8s %10s %8s %8s %8s %8s %8s %8s %5s %7s %6s  %s\n'
+format='%-24s %7s %9s %6s %8s %10s %8s %8s %8s %8s %8s %8s %5s %7s %6s  %s\n'
 # shellcheck disable=SC2059
 printf "\n$format" design cells "area um2" "util %" "WNS ps" "TNS ps" "hold ps" "reg WNS" \
   "reg hold" recovery removal unrouted DRC minutes GB result
