@@ -1705,24 +1705,38 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - Kind
      - Reason or status
    * - KI-2
-     - Only ``lrc_regs``, ``lrc_cfg``, ``lrc_err`` and ``lrc_order`` are laid out clean at
-       1.876 ns (``make pnr``): every net routed, no router DRC violation,
-       no negative setup or recovery slack at WC and no negative hold or
-       removal slack at BC, with the port delays, ``rst_n`` among them, tied
-       to each corner's clock tree. The unit level of ``lrc_dl_rx`` failed
-       (KI-84). ``lrc_tx_tl`` is split into two blocks, of which
-       ``lrc_tx_out_fifo`` is laid out clean. ``lrc_tx_posted_data`` failed
-       twice, once in the clock tree step (-176.4 ps of hold on
-       ``write_ready`` with macro clock pins as port references) and once in
-       global routing with congestion (66,819 overflows, after the clock tree
-       -591.7 ps of setup on the ``read`` to ``write_ready`` feed-through),
-       so the unit level was not reached. The other large units have not
-       been laid out.
+     - ``make pnr`` fails. Of the eleven units only ``lrc_regs``,
+       ``lrc_cfg``, ``lrc_err`` and ``lrc_order`` are laid out clean at
+       1.876 ns: every net routed, no router DRC violation, no negative
+       setup or recovery slack at WC and no negative hold or removal slack
+       at BC, with the port delays, ``rst_n`` among them, tied to each
+       corner's clock tree. Of the blocks of the seven large units, the two
+       of ``lrc_dl_rx``, ``lrc_rx_ecrc``, ``lrc_dl_tx_insert`` and
+       ``lrc_axi_out_park`` are laid out clean on this version, and
+       ``lrc_tx_out_fifo`` on sources that have not changed since. No unit
+       level of a large unit has been routed. The status of each is below
+       and in the layout notes.
      - not built
-     - Layout runs one unit at a time beside other work. The posted data
-       block needs a port budget for ``write_ready`` (or a registered ready)
-       and a larger die or more routing layers. Figures and runs are in the
-       layout notes.
+     - ``lrc_dl_rx``: the unit level stops in the clock tree step (KI-84).
+       ``lrc_tx_tl``: ``lrc_tx_posted_data`` no longer has the ``read`` to
+       ``write_ready`` feed-through, and with its banks against the sides of
+       the die its first global route has no overflow, but the incremental
+       route after hold repair stopped (GRT-0232) where 208 ``write_data``
+       pins sat in 20 µm of the edge. The ports are now four tracks apart,
+       which has not been run. ``lrc_dl_tx``: ``lrc_dl_tx_buffer`` misses
+       setup at WC (KI-112). ``lrc_rx_tl``: ``lrc_rx_store`` (136,378 cells)
+       is over the 60,000 cells that one run may take, and the two ring
+       blocks (45,407 and 56,690) and ``lrc_rx_header`` have not been run.
+       ``lrc_tag_tracker``: ``lrc_tag_table`` (138,971 cells) and
+       ``lrc_tag_read`` (239,984) are over the limit and have port paths
+       that miss their half cycles by about 880 ps, and a split that meets
+       both needs a change of the tracker's pipeline. ``lrc_axi_in`` and
+       ``lrc_axi_out``: their blocks were cut again so that none has a path
+       from an input to an output, and the blocks not named above and both
+       unit levels have not been run. The large units hold about 1.16
+       million cells, and a run on three cores took 30 to 60 minutes per
+       15,000 cells on a shared machine, so one pass of ``make pnr`` over
+       every block needs more than a day of machine time.
    * - KI-4
      - ``lrc_tx_tl`` takes 5 cycles, not 2, for a DMA read completion
        (``dma_completion_latency``).
@@ -2352,9 +2366,10 @@ No other line is a known corruption of host data or a hang of an AXI channel.
      - No target of the requirements covers writes shorter than 256 bytes,
        and writes of 256 bytes are not limited (``throughput_transmit``).
    * - KI-129
-     - ``make gate`` fails its smoke test on the netlists of this version:
-       ``s_axi_rvalid`` is unknown in cycle 1,541, in the first MMIO read.
-       The reset check passes in cycle 217.
+     - ``make gate`` failed its smoke test on the netlists of the version
+       before the layout block cuts: ``s_axi_rvalid`` was unknown in cycle
+       1,541, in the first MMIO read. The reset check passed in cycle 217.
+       ``make gate`` has not been run on the netlists of this version.
      - defect
      - Found by ``make gate``, and not traced. The answer planner asked the
        tag table for the link of a read's last tag, which is never written

@@ -138,33 +138,38 @@ moved only where the full design showed the room, each with its reason in
 the SDC. The figures are in `doc/synthesis.rst`. Synthesis has no wires and
 an ideal clock, and most of the design is not laid out yet.
 
-`make pnr` results are in `doc/layout.rst`. The port delays, `rst_n` among
-them, follow the clock tree of each corner. `lrc_regs`, `lrc_cfg`, `lrc_err`
-and `lrc_order` are laid out clean: every net routed, no router DRC
-violation, no negative setup or recovery slack at WC and no negative hold or
-removal slack at BC at 1.876 ns. They were laid out before the last RTL
-changes, which do not change their netlists: `make synth` of this version
-gives them the same cells, area and slack as the run they were laid out
-from. Port delays are now tied to flip-flops only, which picks the same
-reference pins in these units, since they have no memory macro.
-`lrc_dl_rx` goes through the flow's block abstraction, and its two blocks
-are laid out clean on the same terms. Its unit level failed in three earlier
-runs, twice in the power grid and once in the clock tree step (KI-84).
-`lrc_tx_tl` is split into two blocks. Its output FIFO is laid out clean, and
-its posted payload store failed twice, in the clock tree step and then in
-global routing (KI-2), so its unit level was not reached. `lrc_dl_tx` is split into blocks,
-of which three likely need dies sized for their pins (KI-112), and has not
-been laid out either. The other units have not been laid out. The block is
-laid out unit by unit, and units above about 50,000 cells go through the
-block abstraction.
+`make pnr` lays out the block unit by unit, and a unit of more than about
+50,000 cells in two levels: its largest submodules are laid out first as
+blocks, each from the same config and SDC, and the unit's own logic is then
+placed and routed around their abstracts. Each design takes a die sized for
+its port bits where a core at 40 % utilization has too little edge, and a
+design of more than 60,000 cells is refused after its synthesis, because
+one run takes about 0.3 GB per 1,000 cells. Every block of a unit is laid out
+even when one before it fails, and the table that `make pnr` prints has a
+row for every unit and every block. The results are in `doc/layout.rst`.
 
-`make gate` on the netlists of the `make synth` run of this version
-(1,187,280 cells) passes its reset check, with every control output known
-after reset in cycle 217, and fails its smoke test: `s_axi_rvalid` goes
-unknown in cycle 1,541, in the first MMIO read after the enumeration
-(KI-129), before and after a change that stopped the answer planner from
-reading links that were never written. The cause is not yet traced. The unit
-netlists of this version were not checked alone. The runs are described in `doc/layout.rst`.
+`make pnr` does not pass (KI-2). `lrc_regs`, `lrc_cfg`, `lrc_err` and
+`lrc_order` are laid out clean on this version at 1.876 ns: every net routed,
+no router DRC violation, no negative setup or recovery slack at WC and no
+negative hold or removal slack at BC, with the port delays, `rst_n` among
+them, tied to each corner's clock tree. Of the blocks of the seven large
+units, both blocks of `lrc_dl_rx`, `lrc_rx_ecrc`, `lrc_dl_tx_insert` and
+`lrc_axi_out_park` are laid out clean on this version, and `lrc_tx_out_fifo`
+on unchanged sources in an earlier run. No unit level of a large unit has
+been routed: that of `lrc_dl_rx` stops in the clock tree step (KI-84),
+`lrc_tx_posted_data` and `lrc_dl_tx_buffer` fail (KI-2, KI-112), the blocks
+of `lrc_rx_tl` and `lrc_tag_tracker` include some above the limit of one
+run, and the other blocks have not been run. The large units hold about
+1.16 million cells, more than a day of machine time for one pass.
+
+`make gate` was last run on the netlists of the version before the block
+cuts of this one, which change the RTL of `lrc_rx_tl`, `lrc_tx_tl`,
+`lrc_axi_in`, `lrc_axi_out` and `lrc_dl_tx`. That run (1,187,280 cells)
+passed its reset check, with every control output known after reset in
+cycle 217, and failed its smoke test: `s_axi_rvalid` went unknown in cycle
+1,541, in the first MMIO read after the enumeration (KI-129). The cause is
+not yet traced, and `make gate` has not been run on this version. The runs
+are described in `doc/layout.rst`.
 
 ## Release
 
