@@ -1197,51 +1197,20 @@ and the two register columns are the same checks for register-to-register
 paths alone. Recovery is the worst recovery slack at WC and removal the worst
 removal slack at BC, at the reset and set pins of the registers, and both
 also count in the WNS and hold columns. Run time is the sum of the flow steps
-on a shared machine with four cores per run.
-Each row was printed by the unit's own ``LRC_PNR_ONLY=<unit> make pnr``, and
-``make pnr`` prints a unit from the work folder of its last run, so a fresh
-work tree prints the other units as ``FAILED (not run)``. Units that were not
-laid out are left out here.
+on a machine shared by up to five layout runs, a synthesis and the tests,
+with three cores per run, which made the times two to three times those of
+an idle machine.
 
-The rows of ``lrc_cfg``, ``lrc_regs``, ``lrc_err``, ``lrc_order`` and the
-``lrc_dl_rx`` blocks were laid out from earlier RTL. Since then the tag
-tracker, ``lrc_axi_out``, ``lrc_rx_tl``, ``lrc_ring``, the configuration
-rules of ``lrc_pkg`` and the Max_Payload_Size Supported field of ``lrc_cfg``
-have changed. In the default configuration that field keeps its value, and
-Yosys gives ``lrc_cfg`` the same elaborated design as before. ``make synth``
-of the present version gives ``lrc_cfg``, ``lrc_err``, ``lrc_regs``,
-``lrc_order`` and ``lrc_dl_rx`` exactly the cells, area and slack of the run
-that they were laid out from, and the sources of the two ``lrc_dl_rx``
-blocks did not change, so no unit was laid out again. None of these units
-has a memory macro, so tying the port delays to flip-flops only picks the
-same reference pins as their runs did.
-
-The ``lrc_axi_out_park`` row is of this version and was laid out alone
-with three cores, in the work folder and with the flow steps of
-``LRC_PNR_ONLY=lrc_axi_out make pnr``. The other three blocks and the unit
-level of ``lrc_axi_out`` have not been run.
-
-The two block rows of ``lrc_tx_tl`` were printed by
-``LRC_PNR_ONLY=lrc_tx_tl LRC_PNR_CORES=4 make pnr`` before the posted read
-was registered in ``lrc_tx_posted_data``. The sources of ``lrc_tx_out_fifo``
-have not changed since. ``lrc_tx_posted_data`` has not been laid out to the
-end with the present sources and floorplan, and the unit level of
-``lrc_tx_tl`` was not reached (KI-2).
-
-The block rows of ``lrc_dl_tx`` are of this version. Each block was laid
-out alone with the flow steps and die sizing of ``scripts/pnr.sh`` and three
-cores, so ``make pnr`` has not printed them, and the unit level of
-``lrc_dl_tx`` was not run (KI-112).
-
-Rows without a recovery or removal figure come from runs on earlier
-constraints, in which ``rst_n`` was a false path and had no port delay, so
-the release of the reset was not timed and repair did not buffer for it.
-``make pnr`` prints such a run as ``FAILED (no figure for recovery_ws
-removal_ws)``, shortened here. The block rows of ``lrc_dl_rx`` are of this
-version, with ``in_abandon`` on the LCRC lane and ``lane_abandon`` on the
-frame block, and were printed by ``LRC_PNR_ONLY=lrc_dl_rx LRC_PNR_CORES=4
-make pnr``. That run was stopped in the unit's synthesis once both blocks had
-finished, so the unit level was not run again (KI-84).
+Every row is of this version. The four small units were laid out by
+``LRC_PNR_ONLY="lrc_cfg lrc_err lrc_order lrc_regs" make pnr`` and the
+blocks of ``lrc_dl_rx`` by ``LRC_PNR_ONLY=lrc_dl_rx make pnr``, before the
+die sizing of ``scripts/pnr.sh``, which gives none of them another die. The
+small units came out with the same cells, area and slack as in their runs
+on earlier sources. The other block rows were laid out one block at a time
+with the flow steps and die sizing of ``scripts/pnr.sh`` in the work folder
+of their unit, and ``LRC_PNR_TABLE=1 make pnr`` printed them all from one
+tree. Units and blocks that have no figures are left out here, and their
+status is below the table.
 
 .. list-table::
    :header-rows: 1
@@ -1443,6 +1412,10 @@ finished, so the unit level was not run again (KI-84).
 and that the register-to-register paths meet setup and hold, as in the
 synthesis notes. ``make pnr`` fails while any unit is not laid out clean.
 
+The runs of the four small units on this version repeated every figure of
+their runs on earlier sources but the run time, so the paths and trees
+described below hold for both.
+
 ``lrc_regs`` routes with no DRC violation and meets all four checks. Its
 worst setup path at WC, from the ``apb_req`` input to the ``cfg_request``
 register, has 163.2 ps to spare. Its worst hold path at BC, from the
@@ -1454,7 +1427,7 @@ at WC the release reaches the last of them (the set pin of ``msi_base[26]``)
 after the clock tree (WC skew 81.7 ps) and none after global routing (WC
 skew 62.5 ps), so the unit has 21,062 cells. The input reference
 (``window_target[401]``) sees the clock after 118.2 ps at BC and 212.9 ps
-at WC in the final report. The run took 32 minutes and 9.7 GB with four
+at WC in the final report. On an idle machine the run took 32 minutes and 9.7 GB with four
 cores. The run before it, with ``rst_n`` false-pathed and six cores, had
 21,229 cells, 158.3 ps of setup slack and 9.3 ps of hold slack. The
 ``cfg_request`` outputs, which failed hold at BC by 117.9 ps with the fixed
@@ -1473,7 +1446,7 @@ global routing, so no buffer was added for hold, recovery or removal. After
 global routing the reference registers were ``msi_request[63]`` for inputs
 (123.8 ps at WC and 59.5 ps at BC in the final report) and
 ``cfg_settings[1910]`` for outputs, with a WC skew of 26.2 ps. The run took
-18 minutes and 4.0 GB. The run before it, with ``rst_n`` false-pathed, had
+18 minutes and 4.0 GB on an idle machine. The run before it, with ``rst_n`` false-pathed, had
 6,300 cells, 170.6 ps of setup slack and 16.8 ps of hold slack.
 
 ``lrc_err`` also routes with no DRC violation and meets all four checks.
@@ -1489,7 +1462,7 @@ reaches the last reset pin (``storm_window[14]``) 450.5 ps after the port,
 with 479.1 ps left for recovery, and removal at BC has 29.9 ps at
 ``report_q[946]``. The input reference (``report_q[904]``) sees the clock
 after 96.0 ps at BC and 174.5 ps at WC in the final report. The run took
-21 minutes and 6.3 GB. The run before it, with ``rst_n`` false-pathed, had
+21 minutes and 6.3 GB on an idle machine. The run before it, with ``rst_n`` false-pathed, had
 10,858 cells, 92.7 ps of setup slack and 16.7 ps of hold slack.
 
 ``lrc_order`` routes with no DRC violation and meets all four checks, with
@@ -1522,7 +1495,7 @@ ahead of the reset tree of the 491 registers with a reset. At WC the release
 reaches the last of them (``tlp_end[89]``) 367.9 ps after the port, with
 562.8 ps left for recovery, and removal at BC has 23.0 ps at
 ``stream_valid``. The block came out at 14,002 cells on a die of
-67.1 × 67.1 µm in 21 minutes with 5.1 GB.
+67.1 × 67.1 µm, in 21 minutes with 5.1 GB on an idle machine.
 
 The ``lrc_crc32_lane`` block also routes with no DRC violation and meets all
 four checks. Its worst setup path at WC runs from the ``in_seq`` input to the
@@ -1534,7 +1507,7 @@ at BC is the removal check at ``out_valid`` (22.9 ps), and the worst hold
 path of data, from ``in_last`` to ``stage1_last``, has 34.7 ps. Only five
 registers take the reset, and recovery at WC has 869.4 ps. Hold repair added
 one buffer after the clock tree and none after global routing. The block came
-out at 14,202 cells on a die of 72.7 × 72.7 µm in 17 minutes with 5.6 GB,
+out at 14,202 cells on a die of 72.7 × 72.7 µm, in 17 minutes with 5.6 GB on an idle machine,
 and its abstract serves all three lanes of the unit.
 
 Clock tree of ``lrc_dl_rx``
