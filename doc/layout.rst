@@ -1412,9 +1412,10 @@ status is below the table.
 and that the register-to-register paths meet setup and hold, as in the
 synthesis notes. ``make pnr`` fails while any unit is not laid out clean.
 
-The runs of the four small units on this version repeated every figure of
-their runs on earlier sources but the run time, so the paths and trees
-described below hold for both.
+The runs of the four small units on this version gave the same cells, area,
+slack and routing figures as their runs on earlier sources, and differ only
+in run time and memory. The paths and trees below were read from the earlier
+runs.
 
 ``lrc_regs`` routes with no DRC violation and meets all four checks. Its
 worst setup path at WC, from the ``apb_req`` input to the ``cfg_request``
