@@ -1629,12 +1629,12 @@ passed, 3 expected failures), 2.0 for ``make formal`` and 20.5 for
 ``make mutants``. On all eight cores, shared with a ``make synth`` and a
 ``make gate`` run, ``.ci/run`` of an earlier tree took 39.1 minutes, 21.8
 of them for ``make test`` (395 passed, 7 expected failures). Shared with a
-``make synth`` and a ``make gate`` run, ``.ci/run`` of the present tree took
+``make synth`` and a ``make gate`` run, ``.ci/run`` of the tree before took
 18.2 minutes, 10.3 of them for ``make test`` (446 passed, 5 expected
-failures),
-and ``make mutants`` killed 33 of 34 with mutant 3 waived. An earlier tree took 16.4
-minutes with a layout run beside it for its first minutes. Neither tree was
-run on two cores.
+failures). Shared with a ``make synth`` and up to five layout runs,
+``.ci/run`` of the present tree took 51.8 minutes, 31.6 of them for
+``make test`` (455 passed, 5 expected failures), and ``make mutants``
+killed 33 of 34 with mutant 3 waived. Neither tree was run on two cores.
 
 The changes were timed in CPU time (user plus system) on a machine shared
 with other work, where wall time does not repeat. On two busy cores the wall

@@ -83,7 +83,7 @@ the flow's block abstraction (`doc/layout.rst`).
 
 Every figure below was measured by `make test` in one run of `.ci/run` on a
 clean clone (CI=true, empty HOME, the machine's eight cores shared with a
-synthesis and a gate-level run), from the `MEASURE` lines that the named
+synthesis and up to five layout runs), from the `MEASURE` lines that the named
 top-level tests write to `build/measurements.txt`.
 
 | Figure | Result | Target | Test |
@@ -110,10 +110,10 @@ top-level tests write to `build/measurements.txt`.
 | 4 KB writes with WSTRB 0x5555... (1,024 one-DW MWrs) and 256 beats of 16 bytes at the smallest timeout (1,024 cycles), healthy device | B OKAY, no containment | B OKAY, no containment | `sparse_write_64_beats_smallest_timeout`, `sparse_write_256_beats_smallest_timeout` (`test_top_sparse.py`) |
 | Write answer past the timeout when the device stops posted credits between the MWrs of a sparse 4 KB write, after 199 and after 899 MWrs | 272 and 1,103 cycles (KI-126) | at most 64 | `sparse_write_credits_stop`, `_late` |
 | Link up to DL_Active, root port and a device that waits for InitFC2 | 20 and 21 cycles | reported | `fc_init2_link_up_to_dl_active` (`test_top_link.py`) |
-| RTL lines and branches covered | 99.3 % and 97.6 %, 101 of 101 cover points | at least 90 % each, every cover point | `make coverage` |
+| RTL lines and branches covered | 99.4 % and 97.7 %, 101 of 101 cover points | at least 90 % each, every cover point | `make coverage` |
 | Mutants | 33 of 34 caught, mutant 3 waived (KI-19) | every one caught, at most two waived | `make mutants` |
-| `make test` (446 tests and 5 expected failures) | 10.3 minutes on eight cores shared with synthesis and a gate-level run | | `.ci/run` |
-| `.ci/run` (`make ci`) | 18.2 minutes on eight cores shared with synthesis and a gate-level run | aim of 30 minutes | `.ci/run` |
+| `make test` (455 tests and 5 expected failures) | 31.6 minutes on eight cores shared with synthesis and up to five layout runs | | `.ci/run` |
+| `.ci/run` (`make ci`) | 51.8 minutes on eight cores shared with synthesis and up to five layout runs (18.2 minutes for the version before, beside a synthesis and a gate-level run) | aim of 30 minutes | `.ci/run` |
 | `.ci/run` (`make ci`) on two cores, an earlier version with 286 tests | 55.9 minutes (lint and elaboration 1.5, `make test` 31.7, formal 2.0, `make mutants` 20.5) | aim of 30 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The expected failures are KI-11, the two back-to-back release tests of
