@@ -353,7 +353,7 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` on the data of one
-``make ci`` run on a clean clone, with the exclusions of this version. 305
+``make ci`` run on a clean clone, with the exclusions of this version. 314
 runs were counted, and the five runs that are expected failures
 (``cocotb_outbound_known``, the two ``release_back_to_back`` tests and the
 two ``sparse_write_credits_stop`` tests) were set aside with their records.
@@ -365,10 +365,10 @@ two ``sparse_write_credits_stop`` tests) were set aside with their records.
      - Result
      - Target
    * - Line coverage of the RTL
-     - 99.3 % (3,583 of 3,607 lines)
+     - 99.4 % (3,683 of 3,707 lines)
      - at least 90 %
    * - Branch coverage of the RTL
-     - 97.6 % (2,285 of 2,340 branches)
+     - 97.7 % (2,309 of 2,364 branches)
      - at least 90 %
    * - Cover points of the test plan hit by their own test
      - 101 of 101 (60 cover properties, 41 records)
