@@ -307,19 +307,16 @@ The table below gives every unit, the glue and the linked full design of
 this version, at the slow corner, with the speed script and the flop array
 limit of the flow (4,096 bits). The slack is in picoseconds, and times are
 wall-clock minutes on a shared machine, where the runs shared the cores with
-test runs. One ``make synth`` (``LRC_SYNTH_JOBS=3``) of this version
-synthesized every unit and timed the linked full design. After the budget
-of ``p_ready`` was split between ``lrc_tx_tl`` and ``lrc_axi_out`` from
-that run, ``LRC_SYNTH_ONLY="lrc_axi_out lrc_tx_tl lrc_top" make synth``
-synthesized both units again under the new SDC, with the same cells and
-area, and timed the full design again. The answer planner was then changed
-to ask for a link only when the next piece is taken (see the gate-level
-runs in the layout notes), and ``LRC_SYNTH_ONLY="lrc_tag_tracker lrc_top" make
-synth`` synthesized the tracker again and timed the full design. The table
-gives the last run, which is of the present sources. The release of the reset is timed in every run: each unit's
-recovery checks from its ``rst_n`` port have 950.5 ps or more to spare, and
-the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
-(``u_rst_sync`` to ``u_axi_in``).
+layout runs and the tests. ``LRC_SYNTH_ONLY="lrc_rx_tl lrc_tag_tracker" make
+synth`` first synthesized those two units (28 minutes for ``lrc_rx_tl``),
+and one ``make synth`` (``LRC_SYNTH_JOBS=3``) in the same work tree then
+reused the netlist of ``lrc_rx_tl``, synthesized every other unit and timed
+the linked full design. The tag tracker's sources are those of the version
+before, and it came out with the same cells, area and slack. The release of
+the reset is timed in every run: each unit's recovery checks from its
+``rst_n`` port have 950.5 ps or more to spare, and the glue's release reaches
+every unit's ``rst_n`` pin with 812.1 ps to spare (``u_rst_sync`` to
+``u_axi_in``).
 
 .. list-table::
    :header-rows: 1
@@ -334,40 +331,40 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - Time (min)
      - Result
    * - ``lrc_axi_in``
-     - 83,754
-     - 24,771.2
-     - 52.3
+     - 83,623
+     - 24,771.0
+     - 101.5
      - 0.0
      - 0
-     - 513.6
-     - 4
+     - 667.1
+     - 9
      - met
    * - ``lrc_dl_tx``
-     - 135,255
-     - 32,669.8
-     - 88.2
+     - 137,952
+     - 32,876.3
+     - 190.9
      - 0.0
      - 0
-     - 347.1
-     - 6
+     - 286.2
+     - 23
      - met
    * - ``lrc_tx_tl``
-     - 70,106
-     - 17,242.0
-     - 36.7
+     - 69,427
+     - 17,210.5
+     - 31.4
      - 0.0
      - 0
-     - 669.7
-     - 3
+     - 685.9
+     - 8
      - met
    * - ``lrc_rx_tl``
-     - 295,554
-     - 71,099.2
-     - 82.5
+     - 295,760
+     - 71,234.5
+     - 49.5
      - 0.0
      - 0
-     - 227.1
-     - 13
+     - 317.5
+     - 28
      - met
    * - ``lrc_tag_tracker``
      - 417,626
@@ -376,16 +373,16 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 0.0
      - 0
      - 35.0
-     - 12
+     - 39
      - met
    * - ``lrc_axi_out``
-     - 91,766
-     - 12,303.0
-     - 106.3
+     - 77,414
+     - 11,007.2
+     - 118.5
      - 0.0
      - 0
-     - 379.4
-     - 4
+     - 290.3
+     - 11
      - met
    * - ``lrc_dl_rx``
      - 62,424
@@ -394,7 +391,7 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 0.0
      - 0
      - 978.1
-     - 4
+     - 14
      - met
    * - ``lrc_order``
      - 5,849
@@ -403,7 +400,7 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 0.0
      - 0
      - 598.2
-     - 1
+     - 2
      - met
    * - ``lrc_err``
      - 5,672
@@ -412,7 +409,7 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 0.0
      - 0
      - 925.5
-     - 1
+     - 2
      - met
    * - ``lrc_regs``
      - 14,197
@@ -421,7 +418,7 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 0.0
      - 0
      - 1,108.8
-     - 1
+     - 2
      - met
    * - ``lrc_cfg``
      - 5,064
@@ -433,13 +430,13 @@ the glue's release reaches every unit's ``rst_n`` pin with 812.1 ps to spare
      - 1
      - met
    * - full design (``lrc_top``)
-     - 1,187,280
-     - 229,854.7
+     - 1,175,021
+     - 228,868.7
      - 35.0
      - 0.0
      - 0
      - 35.0
-     - -
+     - 4
      - met
 
 Every unit meets 1.876 ns with its ports, and so does the full design,
@@ -452,20 +449,20 @@ in the busy read flags with 109.6 ps.
 
 The tracker alone meets with 35.0 ps between registers, and its ring read
 port ``cpl_ring_read`` has 39.8 ps, from the table's query hit register (21
-levels). Before the link change it had 22.4 ps, from the expiry walk. The
-first run of this version put ``lrc_axi_out`` alone 5.1 ps short at ``p_ready`` (40 endpoints),
-where the spare beat and the early release of one-run chunks had put the
-fill buffer and spare beat enables behind the port. The full design had
-497.8 ps to spare on that path, of which ``lrc_tx_tl`` takes 428.6 ps, so
-the budget was split (see the unit port budgets). Under the split
-``lrc_axi_out`` meets with 106.3 ps, at ``park_expire`` into
-``rd_take_valid``.
+levels). ``lrc_axi_out`` alone meets with 118.5 ps, from ``park_expire``
+into ``rd_next_pieces``, under the split budget of ``p_ready`` (see the unit
+port budgets). The block cuts of this version for layout moved registers
+inside ``lrc_rx_tl``, ``lrc_tx_tl``, ``lrc_axi_in``, ``lrc_axi_out`` and
+``lrc_dl_tx`` without changing the cycle of any unit port. Alone,
+``lrc_tx_tl`` has 31.4 ps (36.7 before) and ``lrc_rx_tl`` 49.5 ps (82.5
+before), and ``lrc_axi_in`` gained 49.2 ps.
 
-Every path that ends in ``lrc_rx_tl`` has 227.1 ps or more to spare in the
-full design, the completion ring read among them, which ``timing.log`` does
-not list on its own. The ring's bank rows are forced to zero without a read,
-so the line bits of ``cpl_ring_read`` load only a few gates and not the read
-address pins of the 18 register file macros of a bank.
+The worst paths that ``timing.log`` lists per submodule of ``lrc_rx_tl`` in
+the full design have 317.5 ps or more, from the posted ring's write stage
+into its RAM address pins. The completion ring's bank rows are forced to
+zero without a read, so the line bits of ``cpl_ring_read`` load only a few
+gates and not the read address pins of the 18 register file macros of a
+bank.
 
 Earlier versions gave -11.2, -215.9, -340.3, -458.7 and -2,089.8 ps for
 the full design. The worst path that ends in each unit is listed per submodule in
