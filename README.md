@@ -127,7 +127,7 @@ are in `doc/models.rst`, proofs in `doc/formal.rst` and coverage figures in
 ## Timing and layout
 
 `make synth` of this version synthesized all eleven units and the glue and
-timed the linked full design (1.19 million cells) at the slow corner, with
+timed the linked full design (1.18 million cells) at the slow corner, with
 the release of the synchronized reset timed at every unit's `rst_n` port and
 in the glue. Every unit meets 1.876 ns alone with its ports and its recovery
 checks, and so does the full design, with 35.0 ps to spare and no failing
