@@ -1231,6 +1231,22 @@ status is below the table.
      - Time (min)
      - Memory (GB)
      - Result
+   * - ``lrc_regs``
+     - 21,062
+     - 2,639.4
+     - 16.3
+     - 0.0
+     - 0.0
+     - 12.9
+     - 340.2
+     - 16.6
+     - 391.6
+     - 43.9
+     - 0
+     - 0
+     - 62
+     - 9.4
+     - met
    * - ``lrc_cfg``
      - 6,318
      - 661.7
@@ -1245,23 +1261,7 @@ status is below the table.
      - 0
      - 0
      - 18
-     - 4.0
-     - met
-   * - ``lrc_regs``
-     - 21,062
-     - 2,639.4
-     - 16.3
-     - 0.0
-     - 0.0
-     - 12.9
-     - 340.2
-     - 16.6
-     - 391.6
-     - 43.9
-     - 0
-     - 0
-     - 32
-     - 9.7
+     - 3.7
      - met
    * - ``lrc_err``
      - 11,147
@@ -1276,8 +1276,8 @@ status is below the table.
      - 29.9
      - 0
      - 0
-     - 21
-     - 6.3
+     - 58
+     - 6.1
      - met
    * - ``lrc_order``
      - 8,005
@@ -1292,8 +1292,8 @@ status is below the table.
      - 8.4
      - 0
      - 0
-     - 18
-     - 6.1
+     - 34
+     - 5.9
      - met
    * - ``lrc_dl_rx_frame`` (block of ``lrc_dl_rx``)
      - 14,002
@@ -1308,8 +1308,8 @@ status is below the table.
      - 23.0
      - 0
      - 0
-     - 21
-     - 5.1
+     - 64
+     - 4.9
      - met
    * - ``lrc_crc32_lane`` (block of ``lrc_dl_rx``)
      - 14,202
@@ -1324,57 +1324,9 @@ status is below the table.
      - 22.9
      - 0
      - 0
-     - 17
-     - 5.6
+     - 38
+     - 5.3
      - met
-   * - ``lrc_tx_out_fifo`` (block of ``lrc_tx_tl``)
-     - 18,810
-     - 2,691.2
-     - 42.4
-     - 0.0
-     - 0.0
-     - 24.3
-     - 1,184.3
-     - 51.4
-     - 836.6
-     - 27.1
-     - 0
-     - 0
-     - 26
-     - 6.5
-     - met
-   * - ``lrc_axi_out_park`` (block of ``lrc_axi_out``)
-     - 10,441
-     - 1,501.2
-     - 41.0
-     - 0.0
-     - 0.0
-     - 25.1
-     - 672.8
-     - 44.0
-     - 839.8
-     - 25.1
-     - 0
-     - 0
-     - 31
-     - 4.0
-     - met
-   * - ``lrc_tx_posted_data`` (block of ``lrc_tx_tl``)
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - FAILED (global routing)
    * - ``lrc_dl_tx_insert`` (block of ``lrc_dl_tx``)
      - 17,271
      - 2,854.7
@@ -1391,26 +1343,130 @@ status is below the table.
      - 53
      - 6.7
      - met
-   * - ``lrc_dl_tx_buffer`` (block of ``lrc_dl_tx``)
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - FAILED (stopped in global routing, setup at WC after the clock tree)
+   * - ``lrc_rx_ecrc`` (block of ``lrc_rx_tl``)
+     - 14,433
+     - 2,022.8
+     - 40.3
+     - 0.0
+     - 0.0
+     - 23.2
+     - 598.7
+     - 50.2
+     - 878.6
+     - 23.2
+     - 0
+     - 0
+     - 54
+     - 5.4
+     - met
+   * - ``lrc_axi_out_ar_match`` (block of ``lrc_axi_out``)
+     - 16,786
+     - 2,307.3
+     - 46.5
+     - -186.3
+     - -2,441.2
+     - 6.7
+     - 277.6
+     - 43.2
+     - 509.4
+     - 16.6
+     - 0
+     - 0
+     - 82
+     - 5.3
+     - FAILED (setup at WC, ports only)
+   * - ``lrc_axi_out_aw_match`` (block of ``lrc_axi_out``)
+     - 15,308
+     - 2,119.8
+     - 46.5
+     - -372.4
+     - -3,014.1
+     - 12.0
+     - 285.7
+     - 44.0
+     - 453.1
+     - 27.1
+     - 0
+     - 0
+     - 80
+     - 6.2
+     - FAILED (setup at WC, ports only)
+   * - ``lrc_axi_out_park`` (block of ``lrc_axi_out``)
+     - 10,441
+     - 1,501.2
+     - 41.0
+     - 0.0
+     - 0.0
+     - 25.1
+     - 672.8
+     - 44.0
+     - 839.8
+     - 25.1
+     - 0
+     - 0
+     - 31
+     - 4.0
+     - met
 
 "Ports only" means that every failing path starts or ends at a unit port
 and that the register-to-register paths meet setup and hold, as in the
 synthesis notes. ``make pnr`` fails while any unit is not laid out clean.
+
+The two match blocks of ``lrc_axi_out`` route clean and meet hold, and fail
+setup at WC only on their ``matched_page`` outputs (-372.4 ps for AW and
+-186.3 ps for AR, TNS -3,014.1 and -2,441.2 ps). The address translation
+runs from the match register through its adder to the port (about 1.3 ns
+after the clock in the AW run), and the block's output budget of half a
+cycle leaves it too little time. The cut must move behind a register that
+holds the translated page, or the translation must move into the unit's own
+logic, which has not been done.
+
+The units and blocks without a row stand as follows on this version:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit or block
+     - Status
+   * - ``lrc_dl_rx`` (unit level)
+     - Stops in the clock tree step without the block clock alignment
+       (DPL-0036). With it, see Block clocks and KI-84.
+   * - ``lrc_tx_out_fifo``
+     - Not run on this version. Its sources have not changed since its clean
+       run (18,810 cells, setup met at WC with 212.2 ps, hold 24.3 ps at BC,
+       no DRC).
+   * - ``lrc_tx_posted_data``
+     - Global routing stopped with GRT-0232 in the incremental route after
+       hold repair (Floorplan of ``lrc_tx_posted_data``). The ports four
+       tracks apart have not been run.
+   * - ``lrc_tx_tl`` (unit level)
+     - Not run, its posted data block is not routed.
+   * - ``lrc_dl_tx_buffer``
+     - Setup at WC -155.2 ps on 391 endpoints after the clock tree (KI-112),
+       stopped in global routing.
+   * - ``lrc_dl_tx_lines``
+     - Stopped in detailed routing (931 violations in its second
+       optimization iteration). After global routing its worst setup slack
+       was 0.4 ps.
+   * - ``lrc_crc32_lane`` of ``lrc_dl_tx``, ``lrc_dl_tx`` (unit level)
+     - Not run. The lane is the block that is clean in ``lrc_dl_rx``.
+   * - ``lrc_rx_header``, ``lrc_rx_posted_ring``, ``lrc_rx_cpl_ring``,
+       ``lrc_rx_tl`` (unit level)
+     - Not run (16,500, 45,407 and 56,690 cells in the hierarchical
+       synthesis).
+   * - ``lrc_rx_store``
+     - Not run, 136,378 cells, above the limit of one run.
+   * - ``lrc_tag_table``, ``lrc_tag_read``
+     - Not run, 138,971 and 239,984 cells, above the limit of one run.
+   * - ``lrc_tag_write``, ``lrc_tag_tracker`` (unit level)
+     - Not run.
+   * - ``lrc_axi_in_write``
+     - Stopped in detailed routing when the machine ran out of memory beside
+       four other runs and the tests (10.7 GB at the time).
+   * - ``lrc_axi_in_data``, ``lrc_axi_in_read``, ``lrc_axi_in`` (unit level)
+     - Not run.
+   * - ``lrc_axi_out_write_data``, ``lrc_axi_out`` (unit level)
+     - Not run.
 
 The runs of the four small units on this version gave the same cells, area,
 slack and routing figures as their runs on earlier sources, and differ only
