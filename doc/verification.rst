@@ -1732,8 +1732,12 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        that miss their half cycles by about 880 ps, and a split that meets
        both needs a change of the tracker's pipeline. ``lrc_axi_in`` and
        ``lrc_axi_out``: their blocks were cut again so that none has a path
-       from an input to an output, and the blocks not named above and both
-       unit levels have not been run. The large units hold about 1.16
+       from an input to an output. The AR and AW match blocks of
+       ``lrc_axi_out`` route clean but miss setup at WC by 186.3 and 372.4 ps
+       on ``matched_page``, whose address translation runs from a register
+       to the port. ``lrc_axi_in_write`` stopped in detailed routing when
+       the machine ran out of memory. The other blocks of both units and
+       both unit levels have not been run. The large units hold about 1.16
        million cells, and a run on three cores took 30 to 60 minutes per
        15,000 cells on a shared machine, so one pass of ``make pnr`` over
        every block needs more than a day of machine time.
