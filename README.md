@@ -76,8 +76,8 @@ out the units one at a time from the same config and SDC, and `make gate`
 links the unit netlists of `make synth` in Icarus Verilog from unknown state
 and runs a reset check and a smoke test with the top-level testbench. None of
 them is part of `make ci`. The block is far past 40,000 cells, so it is laid
-out unit by unit, and units above about 50,000 cells are meant to go through
-the flow's block abstraction (`doc/layout.rst`).
+out unit by unit, and units above about 50,000 cells go through the flow's
+block abstraction (`doc/layout.rst`).
 
 ## Results
 
