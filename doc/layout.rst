@@ -1430,7 +1430,10 @@ The units and blocks without a row stand as follows on this version:
      - Status
    * - ``lrc_dl_rx`` (unit level)
      - Stops in the clock tree step without the block clock alignment
-       (DPL-0036). With it, see Block clocks and KI-84.
+       (DPL-0036). With it (Block clocks), ``LRC_PNR_KEEP=1
+       LRC_PNR_ONLY=lrc_dl_rx make pnr`` on the routed blocks passed the
+       clock tree step, and its global routing still had overflow after 22
+       of 30 extra iterations when the run was stopped (KI-84).
    * - ``lrc_tx_out_fifo``
      - Not run on this version. Its sources have not changed since its clean
        run (18,810 cells, setup met at WC with 212.2 ps, hold 24.3 ps at BC,

@@ -2091,8 +2091,13 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        aligns each block's first register with the unit's first flip-flop
        after the tree is built. In a trial of the clock tree step on the
        same placement, hold repair then needed 1,921 buffers, reached
-       +2.8 ps and placed, but the frame block still lags by 49.3 ps at BC,
-       and the unit level has not been routed with it (layout notes).
+       +2.8 ps and placed, but the frame block still lags by 49.3 ps at BC.
+       A full run of the unit level with it on this version passed the
+       clock tree step (1,921 hold buffers for 1,020 endpoints, setup and
+       hold left short of their margins, the frame block 47.5 ps and the
+       lanes up to 66.2 ps late at BC). Its global routing still had
+       overflow after 22 of its 30 extra iterations when the run was
+       stopped, so the unit level has not been routed (layout notes).
    * - KI-86
      - ``.ci/run`` installs ccache with ``apt-get`` when it is missing, so a CI
        machine without ccache needs package access and root or sudo without a
