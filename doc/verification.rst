@@ -1717,7 +1717,8 @@ No other line is a known corruption of host data or a hang of an AXI channel.
        level of a large unit has been routed. The status of each is below
        and in the layout notes.
      - not built
-     - ``lrc_dl_rx``: the unit level stops in the clock tree step (KI-84).
+     - ``lrc_dl_rx``: the unit level passes the clock tree step and had
+       overflow left in global routing when it was stopped (KI-84).
        ``lrc_tx_tl``: ``lrc_tx_posted_data`` no longer has the ``read`` to
        ``write_ready`` feed-through, and with its banks against the sides of
        the die its first global route has no overflow, but the incremental

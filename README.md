@@ -156,7 +156,8 @@ them, tied to each corner's clock tree. Of the blocks of the seven large
 units, both blocks of `lrc_dl_rx`, `lrc_rx_ecrc`, `lrc_dl_tx_insert` and
 `lrc_axi_out_park` are laid out clean on this version, and `lrc_tx_out_fifo`
 on unchanged sources in an earlier run. No unit level of a large unit has
-been routed: that of `lrc_dl_rx` stops in the clock tree step (KI-84),
+been routed: that of `lrc_dl_rx` now passes the clock tree step, and its
+global routing had overflow left when it was stopped (KI-84),
 `lrc_tx_posted_data` and `lrc_dl_tx_buffer` fail (KI-2, KI-112), the blocks
 of `lrc_rx_tl` and `lrc_tag_tracker` include some above the limit of one
 run, and the other blocks have not been run. The large units hold about
