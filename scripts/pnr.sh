@@ -83,6 +83,9 @@ flow_run() {
   local design=$1 home=$2 blocks=$3 target=$4 sizes side
   timeout -k 60 "$limit" bash -c 'orfs "$@"' orfs "$design" "$home" "$blocks" synth || return $?
   sizes=$(die_side "$design" "$home" "$blocks") || return $?
+  # A unit with blocks keeps the utilization, because its own synthesis has
+  # the blocks as black boxes and its area leaves them out
+  [ -z "$blocks" ] || sizes="${sizes% *} -"
   echo "$sizes" >"$home/die.txt"
   side=${sizes##* }
   cells=$(cut -d' ' -f3 <<<"$sizes")

@@ -17,11 +17,9 @@ else ifneq ($(filter lrc_tx_posted_data,$(LRC_UNIT)),)
 # See POSTED DATA BLOCK below
 export DIE_AREA           = 0 0 194.4 172.8
 export CORE_AREA          = 1.08 1.08 193.32 171.72
-else ifneq ($(if $(LRC_BLOCKS),,$(LRC_DIE_SIDE)),)
+else ifneq ($(LRC_DIE_SIDE),)
 # Sized by scripts/pnr.sh from the port bits of the flow's synthesis, where
-# they need more die edge than a core at 40 % utilization gives. A unit with
-# blocks keeps the utilization below, because that synthesis has the blocks
-# as black boxes and its area leaves them out.
+# they need more die edge than a core at 40 % utilization gives
 export DIE_AREA           = 0 0 $(LRC_DIE_SIDE) $(LRC_DIE_SIDE)
 export CORE_AREA          = 1.08 1.08 \
                             $(shell awk "BEGIN { print $(LRC_DIE_SIDE) - 1.08 }") \
